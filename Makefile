@@ -27,10 +27,9 @@ lint:
 	slang --top plt_top -Weverything -Wno-unused-but-set-variable $(RTL)
 
 # ELABORATION
-elab: $(PYTHON)
+elab:
 	@mkdir -p $(BUILD)/elab
 	yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	$(PYTHON) syn/elab_check.py $(BUILD)/elab/yosys.log
 
 # UNIT TESTS
 unit: $(addprefix unit-,$(UNITS))

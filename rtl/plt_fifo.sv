@@ -2,20 +2,20 @@
 `include "plt_assert.svh"
 
 module plt_fifo #(
-    parameter int unsigned Width = 8,
-    parameter int unsigned Depth = 4,
-    localparam int unsigned PtrW = (Depth > 1) ? $clog2(Depth) : 1,
-    localparam int unsigned LevelW = $clog2(Depth + 1)
+    parameter  int unsigned Width  = 8,
+    parameter  int unsigned Depth  = 4,
+    localparam int unsigned PtrW   = (Depth > 1) ? unsigned'($clog2(Depth)) : 1,
+    localparam int unsigned LevelW = unsigned'($clog2(Depth + 1))
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
     input  logic              flush_i,
     input  logic              in_valid_i,
     output logic              in_ready_o,
-    input  logic [Width-1:0]  in_data_i,
+    input  logic [ Width-1:0] in_data_i,
     output logic              out_valid_o,
     input  logic              out_ready_i,
-    output logic [Width-1:0]  out_data_o,
+    output logic [ Width-1:0] out_data_o,
     output logic [LevelW-1:0] level_o
 );
 
@@ -66,10 +66,13 @@ module plt_fifo #(
     end
   end
 
+  // verilog_format: off
   `PLT_ASSERT(level_in_range, level_q <= LevelW'(Depth))
-  `PLT_ASSERT(no_push_when_full, in_valid_i && !in_ready_o |-> !push)
-  `PLT_ASSERT(level_tracks, !$past(flush_i) |-> level_q == $past(level_q) + LevelW'($past(push))
-                                                 - LevelW'($past(pop)))
+  `PLT_ASSERT(pointers_match_level, 32'(wr_ptr_q) == (32'(rd_ptr_q) + 32'(level_q)) % Depth)
+  `PLT_ASSERT(level_tracks,
+              $past(rst_ni) && !$past(flush_i)
+              |-> level_q == $past(level_q) + LevelW'($past(push)) - LevelW'($past(pop)))
   `PLT_ASSERT_KNOWN(out_valid_known, out_valid_o)
+  // verilog_format: on
 
 endmodule

@@ -2,9 +2,9 @@
 `include "plt_assert.svh"
 
 module plt_ram_1p #(
-    parameter int unsigned Depth = 256,
-    parameter int unsigned Width = 32,
-    localparam int unsigned AddrW = $clog2(Depth)
+    parameter  int unsigned Depth = 256,
+    parameter  int unsigned Width = 32,
+    localparam int unsigned AddrW = unsigned'($clog2(Depth))
 ) (
     input  logic             clk_i,
     input  logic             req_i,

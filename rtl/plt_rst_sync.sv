@@ -1,4 +1,6 @@
 // Reset synchronizer, asserted asynchronously and released on the clock.
+`include "plt_assert.svh"
+
 module plt_rst_sync (
     input  logic clk_i,
     input  logic rst_ni,
@@ -16,5 +18,8 @@ module plt_rst_sync (
   end
 
   assign rst_no = stage_q[1];
+
+  `PLT_ASSERT(low_in_reset, !rst_ni |-> !rst_no, clk_i, 1'b1)
+  `PLT_ASSERT(release_after_two_edges, $rose(rst_ni) |-> !rst_no ##1 !rst_no ##1 rst_no)
 
 endmodule

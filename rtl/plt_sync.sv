@@ -1,4 +1,6 @@
 // Two-flop synchronizer for asynchronous inputs.
+`include "plt_assert.svh"
+
 module plt_sync #(
     parameter int unsigned Width = 1,
     parameter logic [Width-1:0] ResetValue = '0
@@ -23,5 +25,8 @@ module plt_sync #(
   end
 
   assign q_o = sync_q;
+
+  `PLT_ASSERT(two_cycle_delay, $past(rst_ni, 2) && $past(rst_ni) |-> q_o == $past(d_i, 2))
+  `PLT_ASSERT(reset_value_after_reset, $rose(rst_ni) |-> q_o == ResetValue ##1 q_o == ResetValue)
 
 endmodule
