@@ -1,0 +1,4 @@
+rtl/plt_pkg.sv
+rtl/plt_ram_1p.sv
+rtl/plt_fifo.sv
+rtl/plt_sort.sv
