@@ -1,0 +1,160 @@
+// Trigger unit: chip fast-OR, master-mode coincidence and slave accepts.
+`include "plt_assert.svh"
+
+module plt_trig
+  import plt_pkg::*;
+(
+    input  logic                      clk_i,
+    input  logic                      rst_ni,
+    input  timebase_t                 tb_i,
+    input  cfg_t                      cfg_i,
+    input  logic      [  NumCols-1:0] col_or_i,
+    output logic                      fast_or_o,
+    input  logic      [NumLayers-1:0] layer_or_i,
+    input  logic                      accept_i,
+    output logic                      accept_o,
+    input  logic                      ext_busy_i,
+    input  logic                      derand_high_i,
+    input  logic                      queue_high_i,
+    output logic                      busy_o,
+    output accept_t                   accept_int_o,
+    output logic      [  NumCols-1:0] throttled_o,
+    output logic                      veto_o
+);
+
+  localparam int unsigned SyncStages = 2;
+  localparam logic [LatencyW-1:0] LowestLatency = LatencyW'(LatencyMin);
+  localparam logic [LatencyW-1:0] HighestLatency = LatencyW'(LatencyMax);
+
+  logic [LatencyW-1:0] latency;
+  logic ext_busy_sync;
+  logic busy_q;
+
+  logic master_start;
+  logic [LatencyW-1:0] master_latency;
+  trig_mode_e mode;
+
+  logic accept_sync;
+  logic accept_last_q;
+  logic accept_rise;
+  logic [SyncStages-1:0][BinW-1:0] bin_history_q;
+  accept_t slave_accept_q;
+
+  logic unused_inputs;
+
+  // LATENCY IN RANGE
+  always_comb begin
+    latency = cfg_i.latency;
+    if (cfg_i.latency < LowestLatency) begin
+      latency = LowestLatency;
+    end else if (cfg_i.latency > HighestLatency) begin
+      latency = HighestLatency;
+    end
+  end
+
+  // FAST-OR
+  plt_fastor u_fastor (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .col_or_i           (col_or_i),
+      .col_mask_i         (cfg_i.col_mask),
+      .throttle_enable_i  (cfg_i.throttle_enable),
+      .throttle_interval_i(cfg_i.throttle_interval),
+      .throttle_count_i   (cfg_i.throttle_count),
+      .fast_or_o          (fast_or_o),
+      .throttled_o        (throttled_o)
+  );
+
+  // BUSY
+  plt_sync u_ext_busy_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (ext_busy_i),
+      .q_o   (ext_busy_sync)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+    end else begin
+      busy_q <= derand_high_i || queue_high_i;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // MASTER MODE
+  plt_coinc u_coinc (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .mode_i        (cfg_i.mode),
+      .latency_i     (latency),
+      .stretch_i     (cfg_i.stretch),
+      .coinc_layers_i(cfg_i.coinc_layers),
+      .layer_enable_i(cfg_i.layer_enable),
+      .dead_time_i   (cfg_i.dead_time),
+      .layer_or_i    (layer_or_i),
+      .busy_i        (busy_q),
+      .ext_busy_i    (ext_busy_sync),
+      .accept_o      (accept_o),
+      .start_o       (master_start),
+      .latency_o     (master_latency),
+      .mode_o        (mode),
+      .veto_o        (veto_o)
+  );
+
+  // SLAVE MODE
+  // The bin history runs as deep as the synchronizer, so a slave accept carries the bin of the cycle
+  // in which accept_i was first sampled high.
+  plt_sync u_accept_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .d_i   (accept_i),
+      .q_o   (accept_sync)
+  );
+
+  assign accept_rise = accept_sync && !accept_last_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_last_q  <= 1'b0;
+      bin_history_q  <= '0;
+      slave_accept_q <= '0;
+    end else begin
+      accept_last_q <= accept_sync;
+      bin_history_q[0] <= tb_i.bin;
+      for (int unsigned s = 1; s < SyncStages; s++) begin
+        bin_history_q[s] <= bin_history_q[s-1];
+      end
+      slave_accept_q.valid <= accept_rise && (mode == ModeSlave);
+      slave_accept_q.bin <= bin_history_q[SyncStages-1];
+      slave_accept_q.latency <= latency;
+    end
+  end
+
+  // ACCEPT TO MATCH
+  // A master accept takes tb_i.bin combinationally, because its bin is that of the first cycle of
+  // accept_o and cannot be registered ahead.
+  always_comb begin
+    accept_int_o = slave_accept_q;
+    if (master_start) begin
+      accept_int_o.valid = 1'b1;
+      accept_int_o.bin = tb_i.bin;
+      accept_int_o.latency = master_latency;
+    end
+  end
+
+  assign unused_inputs = ^{tb_i.tick, tb_i.word_tick, tb_i.sync, tb_i.live_any, tb_i.live_max,
+                           cfg_i.window, cfg_i.late_limit, cfg_i.sweep_enable, cfg_i.census_enable,
+                           cfg_i.census_dwell, cfg_i.census_threshold, cfg_i.irq_enable};
+
+  // ASSERTIONS
+  `PLT_ASSERT(one_accept_source, !(master_start && slave_accept_q.valid))
+  `PLT_ASSERT(accept_int_single_pulse, accept_int_o.valid |=> !accept_int_o.valid)
+  `PLT_ASSERT(accept_int_with_accept_rise, master_start == $rose(accept_o))
+  `PLT_ASSERT(accept_latency_in_range,
+              accept_int_o.valid |-> accept_int_o.latency inside {[LowestLatency : HighestLatency]})
+  `PLT_ASSERT_KNOWN(accept_int_known, accept_int_o.valid)
+  `PLT_ASSERT_KNOWN(busy_known, busy_q)
+
+endmodule
