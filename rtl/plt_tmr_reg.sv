@@ -1,0 +1,115 @@
+// Triplicated register with majority vote and reload every cycle.
+`include "plt_assert.svh"
+
+module plt_tmr_reg #(
+    parameter int unsigned Width = 1,
+    parameter logic [Width-1:0] ResetValue = '0
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             load_i,
+    input  logic [Width-1:0] data_i,
+    output logic [Width-1:0] q_o,
+    output logic             error_o  // copies disagreed in the previous cycle
+);
+
+  // Copy 1 is stored inverted, which gives it its own reset value and D-input function, and the kept
+  // processes stop the flop merging that would otherwise fold copies 0 and 2 together.
+  (* keep *) logic [Width-1:0] copy0_q;
+  (* keep *) logic [Width-1:0] copy1_q;  // inverted
+  (* keep *) logic [Width-1:0] copy2_q;
+  (* keep *) logic [Width-1:0] vote0;
+  (* keep *) logic [Width-1:0] vote1;
+  (* keep *) logic [Width-1:0] vote2;
+  logic [Width-1:0] value0;
+  logic [Width-1:0] value1;
+  logic [Width-1:0] value2;
+  logic [Width-1:0] next0;
+  logic [Width-1:0] next1;
+  logic [Width-1:0] next2;
+  logic disagree;
+  logic error_q;
+
+  // Single-event upsets for the testbench, forced onto this net and applied at the next edge.
+`ifndef SYNTHESIS
+  logic [2:0][Width-1:0] upset;
+  assign upset = '0;
+`endif
+
+  // VOTERS
+  assign value0 = copy0_q;
+  assign value1 = ~copy1_q;
+  assign value2 = copy2_q;
+
+  assign vote0 = (value0 & value1) | (value0 & value2) | (value1 & value2);
+  assign vote1 = (value1 & value2) | (value1 & value0) | (value2 & value0);
+  assign vote2 = (value2 & value0) | (value2 & value1) | (value0 & value1);
+
+  assign q_o = vote0;
+
+  // RELOAD
+  always_comb begin
+    next0 = load_i ? data_i : vote0;
+    next1 = ~(load_i ? data_i : vote1);
+    next2 = load_i ? data_i : vote2;
+`ifndef SYNTHESIS
+    next0 = next0 ^ upset[0];
+    next1 = next1 ^ upset[1];
+    next2 = next2 ^ upset[2];
+`endif
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy0_q <= ResetValue;
+    end else begin
+      copy0_q <= next0;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy1_q <= ~ResetValue;
+    end else begin
+      copy1_q <= next1;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy2_q <= ResetValue;
+    end else begin
+      copy2_q <= next2;
+    end
+  end
+
+  // DISAGREEMENT
+  assign disagree = |((value0 ^ value1) | (value0 ^ value2));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      error_q <= 1'b0;
+    end else begin
+      error_q <= disagree;
+    end
+  end
+
+  assign error_o = error_q;
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [Width-1:0] upset_twice;
+  assign upset_twice = (upset[0] & upset[1]) | (upset[0] & upset[2]) | (upset[1] & upset[2]);
+
+  `PLT_ASSERT(voters_agree, (vote0 == vote1) && (vote0 == vote2))
+  `PLT_ASSERT(corrected_in_one_cycle, $past(upset) == '0 |-> !disagree)
+  `PLT_ASSERT(single_upset_masked, !$past(load_i) && ($past(upset_twice) == '0) |-> $stable(q_o))
+  `PLT_ASSERT(load_takes_data, $past(load_i) && ($past(upset) == '0) |-> q_o == $past(data_i))
+  `PLT_ASSERT(error_follows_disagree, error_o == $past(disagree))
+  `PLT_ASSERT_KNOWN(value_known, q_o)
+`endif
+
+endmodule
