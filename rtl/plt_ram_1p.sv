@@ -14,8 +14,73 @@ module plt_ram_1p #(
     output logic [Width-1:0] rdata_o
 );
 
-  // Behavioral array. The synthesis flow maps arrays over 4,096 bits onto the ASAP7
-  // fakeram macros (256 x 32, 256 x 64, 2048 x 39); smaller ones become flops.
+`ifdef SYNTHESIS
+  // ASAP7 MACROS
+  // The macros have no write mask, so narrow words are padded with zeros and the spare output
+  // bits are dropped. A macro also drives rd_out on a write, and every user takes rdata_o only
+  // in the cycle after its own read.
+  if ((Depth == 256) && (Width <= 32)) begin : g_ram_256x32
+    localparam int unsigned MacroW = 32;
+    logic [MacroW-1:0] macro_rdata;
+
+    fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (MacroW'(wdata_i)),
+        .rd_out (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[Width-1:0];
+  end else if ((Depth == 256) && (Width <= 64)) begin : g_ram_256x64
+    localparam int unsigned MacroW = 64;
+    logic [MacroW-1:0] macro_rdata;
+
+    fakeram_256x64 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (MacroW'(wdata_i)),
+        .rd_out (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[Width-1:0];
+  end else if ((Depth == 2048) && (Width <= 39)) begin : g_ram_2048x39
+    localparam int unsigned MacroW = 39;
+    logic [MacroW-1:0] macro_rdata;
+
+    fakeram7_2048x39 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (MacroW'(wdata_i)),
+        .rd_out (macro_rdata)
+    );
+
+    assign rdata_o = macro_rdata[Width-1:0];
+  end else begin : g_flops
+    // Small arrays, and the reduced sizes of the formal runs, stay in flops. An array that
+    // fits no macro and exceeds the flow's memory limit stops synthesis there.
+    logic [Width-1:0] mem_q[Depth];
+    logic [Width-1:0] rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      if (req_i) begin
+        if (we_i) begin
+          mem_q[addr_i] <= wdata_i;
+        end else begin
+          rdata_q <= mem_q[addr_i];
+        end
+      end
+    end
+
+    assign rdata_o = rdata_q;
+  end
+`else
+  // Behavioral array. Testbenches reach mem_q by name to inject errors.
   logic [Width-1:0] mem_q[Depth];
   logic [Width-1:0] rdata_q;
 
@@ -30,6 +95,7 @@ module plt_ram_1p #(
   end
 
   assign rdata_o = rdata_q;
+`endif
 
   `PLT_ASSERT(addr_in_range, req_i |-> 32'(addr_i) < Depth, clk_i, 1'b1)
 
