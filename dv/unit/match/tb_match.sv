@@ -1,0 +1,1323 @@
+// Testbench of the trigger queue and frame extraction against walker, timebase and frame models.
+module tb_match;
+  import plt_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 400_000;
+  localparam int unsigned StallBins = 300;
+  localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
+  localparam int unsigned MaxErrors = 20;
+
+  typedef enum int {
+    KindQueued,
+    KindRecord,
+    KindRepeat
+  } event_kind_e;
+
+  // EVENT MODEL
+  class event_c;
+    int ordinal;
+    int event_num;
+    event_kind_e kind;
+    int end_label;
+    int abs_end;
+    int window;
+    int late_limit;
+    int header_end;  // E and W shown in header 1
+    int header_window;
+    int accept_cycle;
+    bit lost_accept[WindowMax];
+    bit lost_sync[WindowMax];
+    bit late_required[WindowMax];
+    bit requested[WindowMax][NumRegions];
+    bit delivered[WindowMax][NumRegions];
+    bit skipped_old[WindowMax][NumRegions];
+    int delivered_cycle[WindowMax][NumRegions];
+    walk_status_e status[WindowMax][NumRegions];
+    buf_hit_t streamed[WindowMax*NumRegions][$];
+    logic [WordW-1:0] frame_words[$];
+    int owner;  // item whose frames a repeat follows
+    bit sealed;
+
+    function bit lost(int k);
+      return lost_accept[k] || lost_sync[k];
+    endfunction
+  endclass
+
+  // BIN CONTENT
+  class bin_c;
+    buf_hit_t hits[NumRegions][$];
+    bit truncated[NumRegions];
+    bit late[NumRegions];
+  endclass
+
+  // DUT PORTS
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  timebase_t tb;
+  cfg_t cfg;
+  logic [7:0] chip_id;
+  accept_t accept;
+  logic queue_high;
+  logic [QueueLevelW-1:0] queue_level;
+  logic [NumRegions-1:0] hold_need;
+  logic [NumRegions-1:0] expire_late;
+  logic [NumRegions-1:0] walk_req_valid;
+  walk_request_t [NumRegions-1:0] walk_req;
+  logic [NumRegions-1:0] walk_req_ready;
+  logic [NumRegions-1:0] walk_valid;
+  walk_beat_t [NumRegions-1:0] walk_beat;
+  logic [NumRegions-1:0] walk_ready;
+  logic body_valid;
+  body_word_t body;
+  logic body_ready;
+  logic seal_valid;
+  logic [WordW-1:0] seal_data;
+  logic seal_ready;
+  logic [NumSlots-1:0] coverage;
+  logic skipped;
+  logic frame_done;
+
+  always #1 clk = ~clk;
+
+  plt_match u_dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tb_i            (tb),
+      .cfg_i           (cfg),
+      .chip_id_i       (chip_id),
+      .accept_i        (accept),
+      .queue_high_o    (queue_high),
+      .queue_level_o   (queue_level),
+      .hold_need_o     (hold_need),
+      .expire_late_i   (expire_late),
+      .walk_req_valid_o(walk_req_valid),
+      .walk_req_o      (walk_req),
+      .walk_req_ready_i(walk_req_ready),
+      .walk_valid_i    (walk_valid),
+      .walk_beat_i     (walk_beat),
+      .walk_ready_o    (walk_ready),
+      .body_valid_o    (body_valid),
+      .body_o          (body),
+      .body_ready_i    (body_ready),
+      .seal_valid_o    (seal_valid),
+      .seal_data_o     (seal_data),
+      .seal_ready_i    (seal_ready),
+      .coverage_o      (coverage),
+      .skipped_o       (skipped),
+      .frame_o         (frame_done)
+  );
+
+  // RANDOM
+  longint unsigned rng_state = 64'h2545_F491_4F6C_DD1D;
+
+  function automatic int unsigned random_word();
+    rng_state = rng_state ^ (rng_state >> 12);
+    rng_state = rng_state ^ (rng_state << 25);
+    rng_state = rng_state ^ (rng_state >> 27);
+    return 32'((rng_state * 64'h2545_F491_4F6C_DD1D) >> 32);
+  endfunction
+
+  function automatic int random_range(int low, int high);
+    return low + int'(random_word() % 32'(high - low + 1));
+  endfunction
+
+  function automatic bit chance(int percent);
+    return int'(random_word() % 100) < percent;
+  endfunction
+
+  // KNOBS
+  int hits_mean = 2;  // hits per region and bin
+  int cluster_percent = 3;
+  int truncated_percent = 3;
+  int late_percent = 3;
+  int body_ready_percent = 80;
+  int seal_ready_percent = 80;
+  int walk_ready_percent = 70;
+  int beat_percent = 85;
+  bit body_stall = 1'b0;
+
+  // TIME BASE MODEL
+  int cycle = 0;
+  int abs_bin = 0;  // ticks since reset
+  int bin_phase = 0;
+  int since = 0;
+  int quarantine = 50;
+  int epoch_start[$];  // abs bin of each sync, the first being reset
+  int epoch_quarantine[$];
+  int abs_history[4];
+  int last_sync_cycle = -100;
+  bit sync_request = 1'b0;
+  bit sync_after_accept = 1'b0;
+
+  // STIMULUS MAILBOX
+  bit accept_request = 1'b0;
+  int accept_latency;
+  int accept_window;
+  int accept_late_limit;
+  int accept_delay;
+
+  // MODEL STATE
+  bin_c world[int];
+  event_c events[$];
+  int queued_ordinals[$];
+  int event_count = 0;
+  int queue_model = 0;  // entries as the DUT sees them, one cycle late
+  int records_open = 0;  // skip records not yet fully on the body port
+  bit youngest_is_record = 1'b0;
+  int youngest_ordinal = -1;
+  int record_ordinals[$];  // open records, oldest first
+  bit [NumSlots-1:0] coverage_model = '0;
+  int coverage_pending[$];  // ordinal of the accept to apply next cycle
+  int alloc_pending = -1;
+  int errors = 0;
+
+  // WALKER MODEL
+  bit walk_active[NumRegions];
+  int walk_abs[NumRegions];
+  int walk_source[NumRegions];  // -1 slot, hold index otherwise
+  bit walk_freed[NumRegions];
+  int walk_position[NumRegions];
+  int walk_delay[NumRegions];
+  bit walk_last[NumRegions];
+  event_c walk_event[NumRegions];
+  int walk_index[NumRegions];
+  int walk_intended[NumRegions];
+  bit walk_presenting[NumRegions];
+  walk_beat_t walk_beat_next[NumRegions];
+  bit hold_valid[NumRegions][HoldDepth];
+  int hold_label[NumRegions][HoldDepth];
+  int hold_abs[NumRegions][HoldDepth];
+  int cursor_position[NumRegions];
+  int cursor_bin[NumRegions];
+  int request_basis[NumRegions];
+  int request_rise_cycle[NumRegions];
+  bit request_seen[NumRegions];
+
+  // FRAME PARSER
+  typedef enum int {
+    ParseHeader0,
+    ParseHeader1,
+    ParseBody,
+    ParseTrailer
+  } parse_e;
+
+  parse_e parse_state = ParseHeader0;
+  int frame_ordinal = 0;  // next frame expected on the body port
+  event_c frame_event;
+  event_c awaiting_seal[$];
+  int frames_sealed = 0;
+  int frames_skipped = 0;
+  int frame_pulses = 0;
+  int skipped_pulses = 0;
+  int hits_checked = 0;
+  int held_reads = 0;
+  int truncated_bins = 0;
+  int late_bins = 0;
+  int expired_streams = 0;
+  int repeat_frames = 0;
+  int spare_holds = 0;
+  int queue_owned_repeats = 0;
+  bit skip_pipe[2] = '{1'b0, 1'b0};
+  int holds_taken = 0;
+  int hold_refusals = 0;
+
+  // HELPERS
+  task automatic fail(string message);
+    errors++;
+    $display("ERROR cycle %0d: %s", cycle, message);
+    if (errors >= MaxErrors) begin
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  function automatic int epoch_of(int abs);
+    int index = 0;
+    for (int e = 0; e < epoch_start.size(); e++) begin
+      if (epoch_start[e] <= abs) begin
+        index = e;
+      end
+    end
+    return index;
+  endfunction
+
+  // Hits of a bin the buffer could ever have stored: after its epoch's quarantine.
+  function automatic bit storable(int abs);
+    int epoch = epoch_of(abs);
+    return (abs >= epoch_start[epoch] + epoch_quarantine[epoch])
+        && (epoch == epoch_start.size() - 1);
+  endfunction
+
+  function automatic int window_clamp(int window);
+    if (window == 0) begin
+      return 1;
+    end
+    return (window > int'(WindowMax)) ? int'(WindowMax) : window;
+  endfunction
+
+  function automatic bit live_now(int age);
+    return (since >= quarantine) && (age <= ((since - quarantine > 127) ? 127 : since - quarantine));
+  endfunction
+
+  function automatic bin_c make_bin();
+    bin_c content = new();
+    for (int r = 0; r < NumRegions; r++) begin
+      int count = random_range(0, 2 * hits_mean);
+      if (chance(cluster_percent)) begin
+        count = random_range(20, 70);
+      end
+      for (int h = 0; h < count; h++) begin
+        buf_hit_t hit;
+        hit.col = ColW'(random_word());
+        hit.row = RowW'(random_word());
+        hit.tot = TotW'(random_word());
+        content.hits[r].push_back(hit);
+      end
+      content.truncated[r] = chance(truncated_percent);
+      content.late[r] = chance(late_percent);
+    end
+    return content;
+  endfunction
+
+  function automatic void sort_hits(ref buf_hit_t hits[$]);
+    for (int i = 1; i < hits.size(); i++) begin
+      buf_hit_t key = hits[i];
+      int j = i - 1;
+      while (j >= 0 && hits[j].col > key.col) begin
+        hits[j+1] = hits[j];
+        j--;
+      end
+      hits[j+1] = key;
+    end
+  endfunction
+
+  function automatic bit [WindowMax-1:0] window_bits(int window);
+    bit [WindowMax-1:0] bits = '0;
+    for (int k = 0; k < window; k++) begin
+      bits[k] = 1'b1;
+    end
+    return bits;
+  endfunction
+
+  // WALK REQUESTS
+  // Each region must ask for the bins of the queued events in order, oldest bin first,
+  // leaving out exactly the lost bins and those too old to read.
+  task automatic take_request(int r, walk_request_t request);
+    event_c ev;
+    int k;
+    int abs_bin_of_request;
+    bit label_match;
+    forever begin
+      if (cursor_position[r] >= queued_ordinals.size()) begin
+        fail($sformatf("region %0d request for bin %0d matches no event", r, request.bin));
+        walk_event[r] = null;
+        return;
+      end
+      ev = events[queued_ordinals[cursor_position[r]]];
+      if (cursor_bin[r] >= ev.window) begin
+        cursor_position[r]++;
+        cursor_bin[r] = 0;
+        continue;
+      end
+      k = ev.window - 1 - cursor_bin[r];
+      abs_bin_of_request = ev.abs_end - k;
+      label_match = int'(request.bin) == ((ev.end_label - k) & 255);
+      if (ev.lost_accept[k]) begin
+        cursor_bin[r]++;
+        continue;
+      end
+      // A request decided before the sync marks reached the design may still go out.
+      if (ev.lost_sync[k] && !(label_match && request_rise_cycle[r] <= last_sync_cycle + 2)) begin
+        cursor_bin[r]++;
+        continue;
+      end
+      // The design drops a bin that is too old when it reaches it. Any bin of this age at the
+      // decision cycle of the present request was dropped, and no younger bin can have been.
+      if (request_basis[r] - abs_bin_of_request >= ReadAgeLimit) begin
+        ev.skipped_old[k][r] = 1'b1;
+        cursor_bin[r]++;
+        continue;
+      end
+      if (label_match) begin
+        break;
+      end
+      fail($sformatf(
+           "region %0d asked for bin %0d, expected %0d of event %0d",
+           r,
+           request.bin,
+           (ev.end_label - k) & 255,
+           ev.event_num
+           ));
+      walk_event[r] = null;
+      return;
+    end
+
+    // Flags of the request
+    begin
+      bit held_expected;
+      bit last_expected;
+      held_expected = (request_basis[r] - abs_bin_of_request) >= Horizon;
+      if (request.held != held_expected) begin
+        fail(
+            $sformatf(
+            "region %0d bin %0d held %0d, expected %0d", r, request.bin, request.held, held_expected
+            ));
+      end
+      if (int'(abs_bin - ev.abs_end) <= ev.late_limit) begin
+        fail($sformatf("event %0d read before its window closed", ev.event_num));
+      end
+      last_expected = 1'b1;
+      foreach (queued_ordinals[q]) begin
+        event_c other = events[queued_ordinals[q]];
+        int offset = other.abs_end - abs_bin_of_request;
+        if (other.ordinal > ev.ordinal && !other.sealed && offset >= 0 && offset < other.window
+            && !other.lost(
+                int'(offset)
+            )) begin
+          last_expected = 1'b0;
+        end
+      end
+      if (held_expected && (cycle > last_sync_cycle + 6) && (request.last != last_expected)) begin
+        fail(
+            $sformatf(
+            "region %0d bin %0d last %0d, expected %0d", r, request.bin, request.last, last_expected
+            ));
+      end
+      if (request.held) begin
+        held_reads++;
+      end
+    end
+
+    ev.requested[k][r] = 1'b1;
+    walk_intended[r] = abs_bin_of_request;
+    walk_event[r] = ev;
+    walk_index[r] = k;
+    cursor_bin[r]++;
+  endtask
+
+  task automatic start_walk(int r, walk_request_t request);
+    int age;
+    walk_active[r] = 1'b1;
+    walk_freed[r] = 1'b0;
+    walk_position[r] = 0;
+    walk_delay[r] = random_range(0, 4);
+    walk_last[r] = request.last;
+    walk_presenting[r] = 1'b0;
+    walk_source[r] = -1;
+    age = (int'(tb.bin) - int'(request.bin)) & 255;
+    if (!request.held && live_now(age)) begin
+      walk_abs[r] = abs_bin - age;
+      return;
+    end
+    if (request.held || age >= int'(Horizon)) begin
+      for (int h = 0; h < HoldDepth; h++) begin
+        if (hold_valid[r][h] && hold_label[r][h] == int'(request.bin)) begin
+          walk_source[r] = h;
+          walk_abs[r] = hold_abs[r][h];
+          return;
+        end
+      end
+    end
+    walk_freed[r] = 1'b1;
+  endtask
+
+  function automatic walk_beat_t next_beat(int r);
+    walk_beat_t beat = '0;
+    bin_c content;
+    bit empty;
+    empty = walk_freed[r] || !world.exists(walk_abs[r]) || !storable(walk_abs[r]);
+    if (walk_freed[r]) begin
+      beat.eos = 1'b1;
+      beat.status = WalkExpired;
+      return beat;
+    end
+    if (!empty) begin
+      content = world[walk_abs[r]];
+      if (walk_position[r] < content.hits[r].size()) begin
+        beat.hit = content.hits[r][walk_position[r]];
+        return beat;
+      end
+    end
+    beat.eos = 1'b1;
+    beat.status = (!empty && content.truncated[r]) ? WalkTruncated : WalkComplete;
+    return beat;
+  endfunction
+
+  task automatic walk_handshake(int r);
+    walk_beat_t beat = walk_beat_next[r];
+    event_c ev = walk_event[r];
+    int k = walk_index[r];
+    walk_presenting[r] = 1'b0;
+    walk_position[r]++;
+    if (ev != null) begin
+      if (!beat.eos) begin
+        ev.streamed[k*NumRegions+r].push_back(beat.hit);
+      end else begin
+        ev.status[k][r] = beat.status;
+        ev.delivered[k][r] = 1'b1;
+        ev.delivered_cycle[k][r] = cycle;
+        if (beat.status == WalkExpired) begin
+          expired_streams++;
+        end
+      end
+    end
+    if (beat.eos) begin
+      if (walk_source[r] >= 0 && walk_last[r]) begin
+        hold_valid[r][walk_source[r]] = 1'b0;
+      end
+      walk_active[r] = 1'b0;
+    end
+  endtask
+
+  // TICK
+  task automatic process_tick();
+    int expiring = abs_bin - Horizon;
+    bit late_any = |expire_late;
+
+    // Expected hold requests
+    for (int r = 0; r < NumRegions; r++) begin
+      bit needed = 1'b0;
+      bit recent = 1'b0;
+      foreach (queued_ordinals[q]) begin
+        event_c ev = events[queued_ordinals[q]];
+        int k = ev.abs_end - expiring;
+        if (!ev.sealed && k >= 0 && k < ev.window && !ev.lost(int'(k))) begin
+          if (!ev.delivered[k][r]) begin
+            needed = 1'b1;
+          end else if (ev.delivered_cycle[k][r] >= cycle - 3) begin
+            recent = 1'b1;
+          end
+        end
+      end
+      if (needed && !hold_need[r]) begin
+        fail($sformatf("region %0d bin %0d needed but not held", r, expiring));
+      end
+      if (!needed && hold_need[r]) begin
+        if (recent) begin
+          spare_holds++;
+        end else begin
+          fail($sformatf("region %0d bin %0d held without need", r, expiring));
+        end
+      end
+    end
+
+    // Late bits of the expiring bin
+    foreach (queued_ordinals[q]) begin
+      event_c ev = events[queued_ordinals[q]];
+      int k = ev.abs_end - expiring;
+      if (!ev.sealed && k >= 0 && k < ev.window && late_any) begin
+        ev.late_required[k] = 1'b1;
+      end
+    end
+
+    // Buffer model: slot to hold or free, hold time-out
+    for (int r = 0; r < NumRegions; r++) begin
+      int taken = -1;
+      if (hold_need[r]) begin
+        for (int h = 0; h < HoldDepth; h++) begin
+          if (!hold_valid[r][h] && taken < 0) begin
+            taken = h;
+          end
+        end
+        if (taken >= 0) begin
+          hold_valid[r][taken] = 1'b1;
+          hold_label[r][taken] = (int'(tb.bin) - int'(Horizon)) & 255;
+          hold_abs[r][taken]   = expiring;
+          holds_taken++;
+        end else begin
+          hold_refusals++;
+        end
+      end
+      if (walk_active[r] && walk_source[r] < 0 && walk_abs[r] == expiring) begin
+        if (taken >= 0) begin
+          walk_source[r] = taken;
+        end else begin
+          walk_freed[r] = 1'b1;
+        end
+      end
+      for (int h = 0; h < HoldDepth; h++) begin
+        if (hold_valid[r][h] && (abs_bin - hold_abs[r][h]) >= HoldAgeLimit) begin
+          hold_valid[r][h] = 1'b0;
+          if (walk_active[r] && walk_source[r] == h) begin
+            walk_freed[r] = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // SYNC
+  task automatic process_sync();
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int h = 0; h < HoldDepth; h++) begin
+        hold_valid[r][h] = 1'b0;
+      end
+      if (walk_active[r]) begin
+        walk_freed[r] = 1'b1;
+      end
+    end
+    foreach (queued_ordinals[q]) begin
+      event_c ev = events[queued_ordinals[q]];
+      if (!ev.sealed) begin
+        for (int k = 0; k < ev.window; k++) begin
+          bit all_delivered = 1'b1;
+          for (int r = 0; r < NumRegions; r++) begin
+            all_delivered = all_delivered && ev.delivered[k][r];
+          end
+          if (!all_delivered) begin
+            ev.lost_sync[k] = 1'b1;
+          end
+          if ((abs_bin - (ev.abs_end - k)) < Horizon) begin
+            ev.late_required[k] = 1'b1;
+          end
+        end
+      end
+    end
+  endtask
+
+  // ACCEPT
+  task automatic process_accept();
+    event_c ev = new();
+    int age;
+    ev.ordinal = events.size();
+    ev.owner = ev.ordinal;
+    ev.event_num = event_count;
+    event_count = (event_count + 1) % 65536;
+    ev.end_label = (int'(accept.bin) - int'(accept.latency)) & 255;
+    ev.abs_end = abs_bin - ((int'(tb.bin) - ev.end_label) & 255);
+    ev.window = window_clamp(int'(cfg.window));
+    ev.late_limit = int'(cfg.late_limit);
+    ev.accept_cycle = cycle;
+    age = (int'(tb.bin) - ev.end_label) & 255;
+    for (int k = 0; k < ev.window; k++) begin
+      ev.lost_accept[k] = !live_now(age + k);
+    end
+    ev.header_end = ev.end_label;
+    ev.header_window = ev.window;
+
+    if (queue_model + (alloc_pending >= 0 ? 1 : 0) < int'(QueueDepth)) begin
+      ev.kind = KindQueued;
+      queued_ordinals.push_back(ev.ordinal);
+      youngest_is_record = 1'b0;
+      youngest_ordinal = ev.ordinal;
+      alloc_pending = ev.ordinal;
+    end else if (records_open < int'(SkipDepth)) begin
+      ev.kind = KindRecord;
+      records_open++;
+      record_ordinals.push_back(ev.ordinal);
+      youngest_is_record = 1'b1;
+      youngest_ordinal   = ev.ordinal;
+    end else begin
+      event_c owner = events[youngest_ordinal];
+      ev.kind  = KindRepeat;
+      ev.owner = youngest_ordinal;
+      if (owner.kind == KindQueued) begin
+        queue_owned_repeats++;
+      end
+      ev.header_end = owner.header_end;
+      ev.header_window = owner.header_window;
+    end
+    events.push_back(ev);
+    coverage_pending.push_back(ev.ordinal);
+  endtask
+
+  // BODY AND SEAL
+  task automatic check_frame(event_c ev, logic [WordW-1:0] hits[$], trailer_t trailer);
+    logic [WordW-1:0] expected[$];
+    bit [WindowMax-1:0] truncated_expected = '0;
+    bit [WindowMax-1:0] late_expected = '0;
+    for (int k = ev.window - 1; k >= 0; k--) begin
+      if (ev.lost(k)) begin
+        truncated_expected[k] = 1'b1;
+      end
+      if (ev.late_required[k]) begin
+        late_expected[k] = 1'b1;
+      end
+      for (int r = 0; r < NumRegions; r++) begin
+        buf_hit_t sorted[$];
+        if (ev.requested[k][r]) begin
+          if (ev.status[k][r] != WalkComplete) begin
+            truncated_expected[k] = 1'b1;
+          end
+        end else if (!ev.lost(k)) begin
+          if (ev.skipped_old[k][r] || (abs_bin - (ev.abs_end - k)) >= ReadAgeLimit) begin
+            truncated_expected[k] = 1'b1;
+          end else begin
+            fail($sformatf("event %0d bin %0d never read from region %0d", ev.event_num, k, r));
+          end
+        end
+        sorted = ev.streamed[k*NumRegions+r];
+        sort_hits(sorted);
+        foreach (sorted[h]) begin
+          hit_word_t word;
+          word.kind = WordHit;
+          word.col  = {RegionW'(r), sorted[h].col};
+          word.row  = sorted[h].row;
+          word.bin  = BinW'(ev.end_label - k);
+          word.tot  = sorted[h].tot;
+          expected.push_back(word);
+        end
+      end
+    end
+
+    if (hits.size() != expected.size()) begin
+      fail($sformatf(
+           "event %0d has %0d hits, expected %0d", ev.event_num, hits.size(), expected.size()));
+    end else begin
+      foreach (expected[h]) begin
+        if (hits[h] != expected[h]) begin
+          fail($sformatf(
+               "event %0d hit %0d is %h, expected %h", ev.event_num, h, hits[h], expected[h]));
+          break;
+        end
+      end
+    end
+    hits_checked += hits.size();
+
+    if (trailer.kind != WordTrailer || trailer.skipped || trailer.window_unknown) begin
+      fail($sformatf("event %0d trailer type or flags wrong: %h", ev.event_num, trailer));
+    end
+    if (int'(trailer.hit_count) != expected.size()) begin
+      fail($sformatf(
+           "event %0d trailer count %0d, expected %0d",
+           ev.event_num,
+           trailer.hit_count,
+           expected.size()
+           ));
+    end
+    if (trailer.truncated != truncated_expected) begin
+      fail($sformatf(
+           "event %0d truncated mask %b, expected %b",
+           ev.event_num,
+           trailer.truncated,
+           truncated_expected
+           ));
+    end
+    if (trailer.late != late_expected) begin
+      fail($sformatf(
+           "event %0d late mask %b, expected %b", ev.event_num, trailer.late, late_expected));
+    end
+    truncated_bins += $countones(truncated_expected);
+    late_bins += $countones(late_expected);
+  endtask
+
+  task automatic body_word(body_word_t word);
+    header0_t header0;
+    header1_t header1;
+    trailer_t trailer;
+    header0 = header0_t'(word.data);
+    header1 = header1_t'(word.data);
+    trailer = trailer_t'(word.data);
+    case (parse_state)
+      ParseHeader0: begin
+        if (word.reserve || header0.kind != WordHeader || header0.second) begin
+          fail($sformatf("expected header 0, got %h reserve %0d", word.data, word.reserve));
+          return;
+        end
+        if (frame_ordinal >= events.size()) begin
+          fail("frame without an accept");
+          return;
+        end
+        frame_event = events[frame_ordinal];
+        frame_ordinal++;
+        if (header0.chip_id != chip_id || int'(header0.event_num) != frame_event.event_num) begin
+          fail($sformatf(
+               "header 0 chip %h event %0d, expected event %0d",
+               header0.chip_id,
+               header0.event_num,
+               frame_event.event_num
+               ));
+        end
+        parse_state = ParseHeader1;
+      end
+      ParseHeader1: begin
+        if (word.reserve || header1.kind != WordHeader || !header1.second
+            || int'(header1.end_bin) != frame_event.header_end
+            || int'(header1.window) != frame_event.header_window) begin
+          fail($sformatf(
+               "event %0d header 1 %h, expected E %0d W %0d",
+               frame_event.event_num,
+               word.data,
+               frame_event.header_end,
+               frame_event.header_window
+               ));
+        end
+        parse_state = (frame_event.kind == KindQueued) ? ParseBody : ParseTrailer;
+      end
+      ParseBody: begin
+        if (word.reserve) begin
+          awaiting_seal.push_back(frame_event);
+          parse_state = ParseHeader0;
+          frame_written(frame_event);
+        end else if (word.data[WordW-1-:2] != WordHit) begin
+          fail($sformatf("event %0d body word %h is not a hit", frame_event.event_num, word.data));
+        end else begin
+          frame_event.frame_words.push_back(word.data);
+        end
+      end
+      ParseTrailer: begin
+        bit [WindowMax-1:0] bits = window_bits(frame_event.header_window);
+        if (word.reserve || trailer.kind != WordTrailer || trailer.hit_count != 0
+            || trailer.truncated != bits || trailer.late != 0 || !trailer.skipped
+            || trailer.window_unknown != (frame_event.kind == KindRepeat)) begin
+          fail($sformatf("event %0d skipped trailer %h", frame_event.event_num, word.data));
+        end
+        frames_skipped++;
+        if (frame_event.kind == KindRepeat) begin
+          repeat_frames++;
+        end
+        parse_state = ParseHeader0;
+        frame_written(frame_event);
+      end
+      default: ;
+    endcase
+  endtask
+
+  // A record leaves the skip FIFO once its own frame and its repeated frames are written.
+  task automatic frame_written(event_c ev);
+    int owner = ev.owner;
+    if (events[owner].kind != KindRecord) begin
+      return;
+    end
+    if (ev.ordinal + 1 < events.size() && events[ev.ordinal+1].kind == KindRepeat
+        && events[ev.ordinal+1].owner == owner) begin
+      return;
+    end
+    if (record_ordinals.size() == 0 || record_ordinals[0] != owner) begin
+      fail($sformatf("record of event %0d written out of order", events[owner].event_num));
+      return;
+    end
+    void'(record_ordinals.pop_front());
+    records_open--;
+  endtask
+
+  task automatic seal_word(logic [WordW-1:0] data);
+    event_c ev;
+    if (awaiting_seal.size() == 0) begin
+      fail("seal without a reserved trailer");
+      return;
+    end
+    ev = awaiting_seal.pop_front();
+    if ((abs_bin - ev.abs_end) < Horizon) begin
+      fail($sformatf("event %0d sealed at age %0d", ev.event_num, abs_bin - ev.abs_end));
+    end
+    check_frame(ev, ev.frame_words, trailer_t'(data));
+    ev.sealed = 1'b1;
+    frames_sealed++;
+  endtask
+
+  // Whether the oldest record could leave the skip FIFO in the coming cycle, in which case
+  // an accept could be recorded or repeated and the model cannot tell which.
+  function automatic bit skip_pop_uncertain();
+    if (records_open < int'(SkipDepth) || record_ordinals.size() == 0) begin
+      return 1'b0;
+    end
+    return frame_ordinal > record_ordinals[0];
+  endfunction
+
+  // Inputs computed at the clock edge are applied at the falling edge.
+  timebase_t tb_next;
+  logic [NumRegions-1:0] expire_late_next;
+  logic [NumRegions-1:0] walk_req_ready_next;
+  logic [NumRegions-1:0] walk_valid_next;
+  walk_beat_t [NumRegions-1:0] walk_beat_next_beat;
+  logic body_ready_next;
+  logic seal_ready_next;
+  accept_t accept_next;
+  logic [WindowW-1:0] cfg_window_next;
+  logic [LateLimitW-1:0] cfg_late_limit_next;
+
+  always @(negedge clk) begin
+    tb = tb_next;
+    expire_late = expire_late_next;
+    walk_req_ready = walk_req_ready_next;
+    walk_valid = walk_valid_next;
+    walk_beat = walk_beat_next_beat;
+    body_ready = body_ready_next;
+    seal_ready = seal_ready_next;
+    accept = accept_next;
+    cfg.window = cfg_window_next;
+    cfg.late_limit = cfg_late_limit_next;
+  end
+
+  // OBSERVE AND DRIVE
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= cycle + 1;
+    end else begin
+      observe();
+      drive();
+      cycle <= cycle + 1;
+    end
+  end
+
+  task automatic observe();
+    // Checks against the model as it stood one cycle ago
+    if (coverage !== coverage_model) begin
+      fail($sformatf("coverage differs: %h, expected %h", coverage, coverage_model));
+    end
+    if (int'(queue_level) != queue_model || queue_high != (queue_model >= int'(QueueBusyLevel))) begin
+      fail($sformatf("queue level %0d high %0d, expected %0d", queue_level, queue_high, queue_model
+           ));
+    end
+    if (skipped) begin
+      skipped_pulses++;
+    end
+    if (skipped != skip_pipe[1]) begin
+      fail($sformatf("skipped pulse %0d, expected %0d", skipped, skip_pipe[1]));
+    end
+    skip_pipe[1] = skip_pipe[0];
+    skip_pipe[0] = 1'b0;
+    if (frame_done) begin
+      frame_pulses++;
+    end
+
+    // Request rise points
+    for (int r = 0; r < NumRegions; r++) begin
+      if (walk_req_valid[r] && !request_seen[r]) begin
+        request_basis[r] = abs_history[2];
+        request_rise_cycle[r] = cycle;
+        request_seen[r] = 1'b1;
+      end
+    end
+
+    // Walker handshakes
+    for (int r = 0; r < NumRegions; r++) begin
+      if (walk_req_valid[r] && walk_req_ready[r]) begin
+        take_request(r, walk_req[r]);
+        start_walk(r, walk_req[r]);
+        if (walk_event[r] != null && !walk_freed[r] && walk_abs[r] != walk_intended[r]) begin
+          fail($sformatf(
+               "region %0d request for bin %0d reached bin %0d instead of %0d",
+               r,
+               walk_req[r].bin,
+               walk_abs[r],
+               walk_intended[r]
+               ));
+        end
+        request_seen[r] = 1'b0;
+      end else if (walk_valid[r] && walk_ready[r]) begin
+        walk_handshake(r);
+      end
+    end
+
+    // Frame side
+    if (body_valid && body_ready) begin
+      body_word(body);
+    end
+    if (seal_valid && seal_ready) begin
+      seal_word(seal_data);
+      queue_model--;
+    end
+
+    if (tb.tick) begin
+      process_tick();
+    end
+    if (tb.sync) begin
+      process_sync();
+      event_count = 0;
+    end
+
+    // Coverage, level and pulse expectations, one cycle late as in the design
+    if (tb.sync) begin
+      coverage_model = '0;
+    end else if (tb.tick) begin
+      coverage_model[tb.bin[SlotW-1:0]] = 1'b0;
+    end
+    if (alloc_pending >= 0 && events[alloc_pending].accept_cycle == cycle - 1) begin
+      queue_model++;
+      alloc_pending = -1;
+    end
+    while (coverage_pending.size() > 0 && events[coverage_pending[0]].accept_cycle == cycle - 1) begin
+      event_c ev = events[coverage_pending.pop_front()];
+      int age = int'(abs_bin - ev.abs_end);
+      if (tb.tick) begin
+        age = age - 1;
+      end
+      if (!tb.sync) begin
+        for (int k = 0; k < ev.window; k++) begin
+          if (age + k < int'(Horizon) - 1) begin
+            coverage_model[SlotW'(ev.end_label-k)] = 1'b1;
+          end
+        end
+      end
+    end
+    if (accept.valid) begin
+      process_accept();
+      skip_pipe[0] = events[events.size()-1].kind != KindQueued;
+    end
+  endtask
+
+  task automatic drive();
+    timebase_t next = tb;
+
+    // Time base
+    abs_history[3] = abs_history[2];
+    abs_history[2] = abs_history[1];
+    abs_history[1] = abs_history[0];
+    next.tick = 1'b0;
+    next.sync = 1'b0;
+    next.word_tick = (cycle % WordCycles) == 0;
+    if (sync_request) begin
+      sync_request = 1'b0;
+      last_sync_cycle = cycle + 1;
+      next.sync = 1'b1;
+      next.bin = '0;
+      bin_phase = 0;
+      since = 0;
+      quarantine = int'(cfg.late_limit);
+      epoch_start.push_back(abs_bin);
+      epoch_quarantine.push_back(quarantine);
+    end else begin
+      bin_phase = (bin_phase + 1) % BinCycles;
+      if (bin_phase == 0) begin
+        next.tick = 1'b1;
+        next.bin  = tb.bin + 1'b1;
+        abs_bin++;
+        if (!world.exists(abs_bin)) begin
+          world[abs_bin] = make_bin();
+        end
+        if (world.exists(abs_bin - 600)) begin
+          world.delete(abs_bin - 600);
+        end
+        if (since < 255) begin
+          since++;
+        end
+      end
+    end
+    abs_history[0] = abs_bin;
+    next.live_any = since >= quarantine;
+    next.live_max = (since < quarantine) ? '0 : ((since - quarantine > 127) ? 8'd127 : BinW'(since - quarantine));
+    tb_next = next;
+
+    // Late bits reported with the tick
+    for (int r = 0; r < NumRegions; r++) begin
+      int expiring = abs_bin - Horizon;
+      expire_late_next[r] = next.tick && world.exists(expiring) && storable(expiring) &&
+          world[expiring].late[r];
+    end
+
+    // Walkers
+    for (int r = 0; r < NumRegions; r++) begin
+      if (walk_active[r]) begin
+        walk_req_ready_next[r] = 1'b0;
+        if (!walk_presenting[r]) begin
+          if (walk_delay[r] > 0) begin
+            walk_delay[r]--;
+          end else if (chance(beat_percent)) begin
+            walk_beat_next[r]  = next_beat(r);
+            walk_presenting[r] = 1'b1;
+          end
+        end
+        walk_valid_next[r] = walk_presenting[r];
+        walk_beat_next_beat[r] = walk_presenting[r] ? walk_beat_next[r] : '0;
+      end else begin
+        walk_req_ready_next[r] = chance(walk_ready_percent);
+        walk_valid_next[r] = 1'b0;
+        walk_beat_next_beat[r] = '0;
+      end
+    end
+
+    // Frame side
+    body_ready_next = !body_stall && chance(body_ready_percent);
+    seal_ready_next = chance(seal_ready_percent);
+
+    // Accepts
+    accept_next = '0;
+    if (accept_request && !skip_pop_uncertain()) begin
+      accept_request = 1'b0;
+      cfg_window_next = WindowW'(accept_window);
+      cfg_late_limit_next = LateLimitW'(accept_late_limit);
+      accept_next = '{
+          valid: 1'b1,
+          bin: next.bin - BinW'(accept_delay),
+          latency: LatencyW'(accept_latency)
+      };
+      if (sync_after_accept) begin
+        sync_after_accept = 1'b0;
+        sync_request = 1'b1;
+      end
+    end
+  endtask
+
+  // STIMULUS
+  task automatic wait_bins(int count);
+    repeat (count * BinCycles) @(posedge clk);
+  endtask
+
+  task automatic send_accept(int latency, int window, int late_limit);
+    accept_latency = latency;
+    accept_window = window;
+    accept_late_limit = late_limit;
+    accept_delay = random_range(0, 1);
+    accept_request = 1'b1;
+    while (accept_request) begin
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic send_sync();
+    repeat (6) @(posedge clk);
+    sync_request = 1'b1;
+    while (sync_request) begin
+      @(posedge clk);
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  // An accept one cycle before the sync belongs to the old time base, one in the sync cycle
+  // to the new one.
+  task automatic send_accept_at_sync(int latency, bit same_cycle);
+    accept_latency = latency;
+    accept_window = WindowMax;
+    accept_late_limit = 25;
+    accept_delay = 0;
+    accept_request = 1'b1;
+    if (same_cycle) begin
+      sync_request = 1'b1;
+    end
+    sync_after_accept = !same_cycle;
+    while (accept_request || sync_after_accept || sync_request) begin
+      @(posedge clk);
+    end
+    repeat (6) @(posedge clk);
+  endtask
+
+  task automatic random_accepts(int count, int gap_low, int gap_high);
+    for (int n = 0; n < count; n++) begin
+      int window = random_range(1, WindowMax);
+      if (chance(3)) begin
+        window = chance(50) ? 0 : 12;
+      end
+      send_accept(random_range(LatencyMin, LatencyMax), window, random_range(25, 100));
+      repeat (random_range(gap_low, gap_high)) @(posedge clk);
+    end
+  endtask
+
+  task automatic drain();
+    int guard = 0;
+    body_stall = 1'b0;
+    body_ready_percent = 100;
+    seal_ready_percent = 100;
+    while ((frames_sealed + frames_skipped) < events.size() && guard < 4000 * int'(BinCycles)) begin
+      @(posedge clk);
+      guard++;
+    end
+  endtask
+
+  initial begin
+    cfg = CfgReset;
+    chip_id = 8'hA7;
+    tb_next = '0;
+    expire_late_next = '0;
+    walk_req_ready_next = '0;
+    walk_valid_next = '0;
+    walk_beat_next_beat = '0;
+    body_ready_next = 1'b0;
+    seal_ready_next = 1'b0;
+    accept_next = '0;
+    cfg_window_next = cfg.window;
+    cfg_late_limit_next = cfg.late_limit;
+    quarantine = int'(cfg.late_limit);
+    epoch_start.push_back(0);
+    epoch_quarantine.push_back(quarantine);
+    world[0] = make_bin();
+    for (int r = 0; r < NumRegions; r++) begin
+      walk_active[r] = 1'b0;
+      walk_event[r] = null;
+      cursor_position[r] = 0;
+      cursor_bin[r] = 0;
+      request_seen[r] = 1'b0;
+      for (int h = 0; h < HoldDepth; h++) begin
+        hold_valid[r][h] = 1'b0;
+      end
+    end
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Accepts in the quarantine after reset lose every bin
+    wait_bins(20);
+    send_accept(30, 4, 50);
+    send_accept(26, 8, 40);
+    wait_bins(80);
+
+    // Ordinary traffic, some windows overlapping
+    $display("phase: random accepts");
+    random_accepts(40, 20, 600);
+    for (int n = 0; n < 10; n++) begin
+      send_accept(60, 8, 50);
+      send_accept(61, 8, 50);
+      send_accept(40, 3, 30);
+      wait_bins(random_range(5, 60));
+    end
+    wait_bins(200);
+
+    // Queue full with skipped accepts, frames must keep accept order
+    $display("phase: queue full");
+    body_stall = 1'b1;
+    for (int n = 0; n < 40; n++) begin
+      send_accept(60, random_range(1, 8), 50);
+    end
+    wait_bins(20);
+    body_stall = 1'b0;
+    for (int n = 0; n < 12; n++) begin
+      send_accept(60, 4, 50);
+      repeat (random_range(4, 40)) @(posedge clk);
+    end
+    wait_bins(300);
+
+    // Skipped accepts between seals, as in the overtaking case
+    $display("phase: skip order");
+    for (int n = 0; n < 16; n++) begin
+      send_accept(60, 2, 50);
+    end
+    wait_bins(60);
+    for (int n = 0; n < 30; n++) begin
+      send_accept(60, 2, 50);
+      repeat (random_range(10, 120)) @(posedge clk);
+    end
+    wait_bins(300);
+
+    // A repeat that follows a queued event
+    $display("phase: repeat after queued");
+    body_ready_percent = 100;
+    for (int n = 0; n < 16; n++) begin
+      send_accept(25, 1, 25);
+      wait_bins(5);
+    end
+    body_stall = 1'b1;
+    for (int n = 0; n < 17; n++) begin
+      send_accept(25, random_range(1, 8), 25);
+    end
+    for (
+        int guard = 0; guard < 200 * int'(BinCycles) && queue_model >= int'(QueueDepth); guard++
+    ) begin
+      @(posedge clk);
+    end
+    send_accept(25, 2, 25);
+    send_accept(25, 3, 25);
+    wait_bins(10);
+    body_stall = 1'b0;
+    body_ready_percent = 80;
+    wait_bins(200);
+
+    // Sync while frames are being read
+    $display("phase: sync in extraction");
+    hits_mean = 6;
+    cluster_percent = 20;
+    body_ready_percent = 30;
+    for (int n = 0; n < 6; n++) begin
+      send_accept(30, 8, 25);
+    end
+    wait_bins(4);
+    send_sync();
+    body_ready_percent = 80;
+    wait_bins(10);
+    send_accept(40, 4, 30);
+
+    // Window straddling the oldest live bin as the quarantine ends
+    for (int guard = 0; guard < 200 * int'(BinCycles) && since != quarantine + 33; guard++) begin
+      @(posedge clk);
+    end
+    send_accept(30, 8, 30);
+    wait_bins(80);
+    random_accepts(10, 50, 400);
+    for (int n = 0; n < 4; n++) begin
+      send_accept(30, 8, 25);
+    end
+    wait_bins(2);
+    send_sync();
+    wait_bins(100);
+    send_accept(30, 8, 25);
+    send_accept_at_sync(30, 1'b1);
+    wait_bins(150);
+    send_accept(30, 8, 25);
+    send_accept_at_sync(30, 1'b0);
+    wait_bins(200);
+    hits_mean = 2;
+    cluster_percent = 3;
+
+    // Link stall longer than the bin counter wrap
+    $display("phase: link stall");
+    body_stall = 1'b1;
+    for (int n = 0; n < 6; n++) begin
+      send_accept(random_range(30, 90), 8, random_range(25, 60));
+      wait_bins(random_range(2, 30));
+    end
+    for (int n = 0; n < 30; n++) begin
+      send_accept(50, random_range(1, 8), 50);
+    end
+    wait_bins(StallBins);
+    body_stall = 1'b0;
+    wait_bins(400);
+
+    // Mixed traffic with syncs
+    $display("phase: mixed");
+    body_ready_percent = 60;
+    walk_ready_percent = 40;
+    beat_percent = 60;
+    random_accepts(30, 4, 200);
+    send_sync();
+    wait_bins(60);
+    random_accepts(30, 4, 300);
+
+    // Link stalls of random length under random traffic
+    $display("phase: random stalls");
+    walk_ready_percent = 70;
+    beat_percent = 85;
+    for (int round = 0; round < 8; round++) begin
+      body_stall = 1'b1;
+      random_accepts(random_range(2, 20), 4, 100);
+      wait_bins(random_range(0, 150));
+      body_stall = 1'b0;
+      random_accepts(random_range(5, 20), 4, 400);
+      if (chance(30)) begin
+        send_sync();
+      end
+    end
+
+    drain();
+    repeat (20) @(posedge clk);
+
+    // Totals
+    if ((frames_sealed + frames_skipped) != events.size()) begin
+      fail($sformatf("%0d accepts but %0d frames", events.size(), frames_sealed + frames_skipped));
+    end
+    if (frame_pulses != frames_sealed + frames_skipped) begin
+      fail($sformatf("%0d frame pulses for %0d frames", frame_pulses, frames_sealed + frames_skipped
+           ));
+    end
+    if (skipped_pulses != frames_skipped) begin
+      fail($sformatf("%0d skipped pulses for %0d skipped frames", skipped_pulses, frames_skipped));
+    end
+    if (held_reads == 0 || repeat_frames == 0 || queue_owned_repeats == 0
+        || expired_streams == 0 || hold_refusals == 0 || spare_holds > 50) begin
+      fail($sformatf(
+           "scenario not reached: held %0d repeats %0d/%0d expired %0d refused %0d",
+           held_reads,
+           repeat_frames,
+           queue_owned_repeats,
+           expired_streams,
+           hold_refusals
+           ));
+    end
+    $display("events %0d sealed %0d skipped %0d repeated %0d hits %0d", events.size(),
+             frames_sealed, frames_skipped, repeat_frames, hits_checked);
+    $display("held reads %0d holds %0d refused %0d spare %0d expired streams %0d", held_reads,
+             holds_taken, hold_refusals, spare_holds, expired_streams);
+    $display("truncated bins %0d late bins %0d", truncated_bins, late_bins);
+    if (errors != 0) begin
+      $fatal(1, "FAIL tb_match: %0d errors", errors);
+    end
+    $display("PASS tb_match");
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "FAIL tb_match: watchdog after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

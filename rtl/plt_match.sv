@@ -1,0 +1,762 @@
+// Trigger queue, skipped events, window close, holds and trailer seal.
+`include "plt_assert.svh"
+
+module plt_match
+  import plt_pkg::*;
+(
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  timebase_t                       tb_i,
+    input  cfg_t                            cfg_i,
+    input  logic          [            7:0] chip_id_i,
+    input  accept_t                         accept_i,
+    output logic                            queue_high_o,
+    output logic          [QueueLevelW-1:0] queue_level_o,
+    output logic          [ NumRegions-1:0] hold_need_o,
+    input  logic          [ NumRegions-1:0] expire_late_i,
+    output logic          [ NumRegions-1:0] walk_req_valid_o,
+    output walk_request_t [ NumRegions-1:0] walk_req_o,
+    input  logic          [ NumRegions-1:0] walk_req_ready_i,
+    input  logic          [ NumRegions-1:0] walk_valid_i,
+    input  walk_beat_t    [ NumRegions-1:0] walk_beat_i,
+    output logic          [ NumRegions-1:0] walk_ready_o,
+    output logic                            body_valid_o,
+    output body_word_t                      body_o,
+    input  logic                            body_ready_i,
+    output logic                            seal_valid_o,
+    output logic          [      WordW-1:0] seal_data_o,
+    input  logic                            seal_ready_i,
+    output logic          [   NumSlots-1:0] coverage_o,
+    output logic                            skipped_o,
+    output logic                            frame_o
+);
+
+  localparam int unsigned AgeW = 9;  // bins since E, saturating
+  localparam int unsigned OffsetW = AgeW + 1;
+  localparam int unsigned QueueIdxW = $clog2(QueueDepth);
+  localparam int unsigned SkipIdxW = $clog2(SkipDepth);
+  localparam int unsigned SkipLevelW = $clog2(SkipDepth + 1);
+  localparam int unsigned OrderW = $clog2(QueueDepth + SkipDepth) + 1;
+  localparam int unsigned RepeatW = EventW;
+  localparam int unsigned WindowIdxW = $clog2(WindowMax);
+  localparam int unsigned SettleCycles = 3;
+  localparam int unsigned SettleW = 2;
+  localparam int unsigned FramePendingW = 3;
+
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic [WindowMax-1:0] bin_mask_t;
+
+  // Fixed at the accept
+  typedef struct packed {
+    logic [OrderW-1:0] order;
+    logic [EventW-1:0] event_num;
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+    logic [LateLimitW-1:0] late_limit;
+  } entry_info_t;
+
+  typedef struct packed {
+    logic [OrderW-1:0] order;
+    logic [EventW-1:0] event_num;
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+  } skip_info_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [EventW-1:0] event_num;
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+    logic [LateLimitW-1:0] late_limit;
+    logic [BinW-1:0] age;
+    bin_mask_t lost;
+    bin_mask_t covered;
+  } accept_stage_t;
+
+  function automatic logic [WindowW-1:0] clamp_window(logic [WindowW-1:0] window);
+    if (window == '0) begin
+      return WindowW'(1);
+    end
+    if (window > WindowW'(WindowMax)) begin
+      return WindowW'(WindowMax);
+    end
+    return window;
+  endfunction
+
+  function automatic bin_mask_t window_mask(logic [WindowW-1:0] window);
+    bin_mask_t mask;
+    for (int k = 0; k < WindowMax; k++) begin
+      mask[k] = (k < int'(window));
+    end
+    return mask;
+  endfunction
+
+  function automatic age_t age_increment(age_t age);
+    return (age == '1) ? age : age + 1'b1;
+  endfunction
+
+  // ACCEPT STAGE
+  accept_stage_t accept_d, accept_q;
+  logic [EventW-1:0] event_count_q;
+
+  // QUEUE
+  logic [QueueDepth-1:0] valid_q, valid_d;
+  logic [QueueDepth-1:0] closed_q, closed_d;
+  logic [QueueDepth-1:0] fetched_q, fetched_d;
+  logic [QueueDepth-1:0] written_q, written_d;
+  entry_info_t [QueueDepth-1:0] info_q, info_d;
+  age_t [QueueDepth-1:0] age_q, age_d;
+  bin_mask_t [QueueDepth-1:0] lost_q, lost_d;  // never requested
+  bin_mask_t [QueueDepth-1:0] truncated_q, truncated_d;  // from stream status
+  bin_mask_t [QueueDepth-1:0] late_q, late_d;
+  bin_mask_t [QueueDepth-1:0] expiring_q, expiring_d;  // bin of age 127
+  logic [QueueDepth-1:0][HitCountW-1:0] hit_count_q, hit_count_d;
+  logic [QueueDepth-1:0][RepeatW-1:0] repeat_q, repeat_d;
+  logic [QueueIdxW-1:0] head_q, tail_q, fetch_q, write_q;
+  logic [QueueLevelW-1:0] count_q;
+  logic queue_full;
+  logic alloc_entry;
+  logic alloc_skip;
+  logic alloc_repeat;
+  logic [QueueIdxW-1:0] youngest_entry;
+
+  // SKIP RECORDS
+  skip_info_t [SkipDepth-1:0] skip_info_q;
+  logic [SkipDepth-1:0][RepeatW-1:0] skip_repeat_q;
+  logic [SkipIdxW-1:0] skip_head_q, skip_tail_q;
+  logic [SkipLevelW-1:0] skip_level_q;
+  logic skip_full;
+  logic skip_pop;
+  logic [SkipIdxW-1:0] youngest_skip;
+
+  // FRAME ORDER
+  logic [OrderW-1:0] item_order_q;  // next item to be created
+  logic [OrderW-1:0] next_order_q;  // next item to be written
+  logic youngest_is_skip_q;
+  logic entry_is_next;
+  logic skip_is_next;
+  logic item_valid;
+  logic item_skip;
+  logic [EventW-1:0] item_event;
+  logic [BinW-1:0] item_end_bin;
+  logic [WindowW-1:0] item_window;
+  logic [RepeatW-1:0] item_repeat;
+  logic item_done;
+  logic item_done_skip;
+  logic entry_done;
+  logic [HitCountW-1:0] entry_hit_count;
+  bin_mask_t entry_truncated;
+
+  // SYNC
+  logic sync_q;
+  logic [QueueDepth-1:0] sync_entries_q;
+  bin_mask_t [QueueDepth-1:0] young;
+  bin_mask_t [QueueDepth-1:0] completed;
+  bin_mask_t delivered_all;
+
+  // FETCH
+  logic fetch_active;
+  logic fetch_done;
+  logic [SettleW-1:0] settle_q;
+  logic [NumRegions-1:0][WindowMax-1:0] delivered;
+  logic signed [QueueDepth-1:0][OffsetW-1:0] offset_q;
+  logic [QueueDepth-1:0] younger_q;
+  bin_mask_t last_q;
+  bin_mask_t last_d;
+
+  // HOLD REQUESTS
+  logic [NumRegions-1:0] hold_need_q, hold_need_d;
+
+  // SEAL
+  logic [QueueLevelW-1:0] reserved_q;
+  logic seal_valid_q;
+  trailer_t seal_data_q;
+  logic seal_ready_entry;
+  logic seal_done;
+  logic body_done;
+  logic body_reserve_done;
+  logic body_trailer_done;
+  header0_t body_header;
+  logic [FramePendingW-1:0] frame_pending_q;
+  logic skipped_q;
+
+  // SORTER LINKS
+  logic merge_valid;
+  walk_beat_t merge_beat;
+  logic merge_ready;
+  logic sorted_valid;
+  walk_beat_t sorted_beat;
+  logic sorted_ready;
+
+  // COVERAGE
+  logic [NumSlots-1:0] coverage_q, coverage_d;
+
+  logic unused_inputs;
+
+  // ACCEPT
+  always_comb begin
+    accept_d = '0;
+    accept_d.valid = accept_i.valid;
+    accept_d.event_num = tb_i.sync ? '0 : event_count_q;
+    accept_d.end_bin = accept_i.bin - BinW'(accept_i.latency);
+    accept_d.window = clamp_window(cfg_i.window);
+    accept_d.late_limit = cfg_i.late_limit;
+    accept_d.age = tb_i.bin - accept_d.end_bin;
+    for (int k = 0; k < WindowMax; k++) begin
+      if (k < int'(accept_d.window)) begin
+        accept_d.lost[k] = !tb_i.live_any
+            || (AgeW'(accept_d.age) + AgeW'(k) > AgeW'(tb_i.live_max));
+        accept_d.covered[k] = (AgeW'(accept_d.age) + AgeW'(k) < AgeW'(Horizon - 1));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_q <= '0;
+      event_count_q <= '0;
+    end else begin
+      accept_q <= accept_d;
+      if (accept_i.valid) begin
+        event_count_q <= accept_d.event_num + 1'b1;
+      end else if (tb_i.sync) begin
+        event_count_q <= '0;
+      end
+    end
+  end
+
+  // ALLOCATION
+  assign queue_full = (count_q == QueueLevelW'(QueueDepth));
+  assign skip_full = (skip_level_q == SkipLevelW'(SkipDepth));
+  assign alloc_entry = accept_q.valid && !queue_full;
+  assign alloc_skip = accept_q.valid && queue_full && !skip_full;
+  assign alloc_repeat = accept_q.valid && queue_full && skip_full;
+  assign youngest_entry = tail_q - 1'b1;
+  assign youngest_skip = skip_tail_q - 1'b1;
+
+  // PER-ENTRY STATE
+  always_comb begin
+    valid_d = valid_q;
+    closed_d = closed_q;
+    fetched_d = fetched_q;
+    written_d = written_q;
+    info_d = info_q;
+    age_d = age_q;
+    lost_d = lost_q;
+    truncated_d = truncated_q;
+    late_d = late_q;
+    hit_count_d = hit_count_q;
+    repeat_d = repeat_q;
+
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (tb_i.tick) begin
+        age_d[i] = age_increment(age_q[i]);
+      end
+      if (valid_q[i] && (age_q[i] > AgeW'(info_q[i].late_limit))) begin
+        closed_d[i] = 1'b1;
+      end
+      if (tb_i.tick && |expire_late_i) begin
+        late_d[i] = late_d[i] | expiring_q[i];
+      end
+      if (sync_q && sync_entries_q[i]) begin
+        late_d[i] = late_d[i] | young[i];
+        lost_d[i] = lost_d[i] | (window_mask(info_q[i].window) & ~completed[i]);
+      end
+    end
+
+    if (fetch_done) begin
+      fetched_d[fetch_q] = 1'b1;
+    end
+
+    if (entry_done) begin
+      hit_count_d[write_q] = entry_hit_count;
+      truncated_d[write_q] = truncated_q[write_q] | entry_truncated;
+    end
+    if (item_done && !item_done_skip) begin
+      written_d[write_q] = 1'b1;
+    end
+
+    if (seal_done) begin
+      valid_d[head_q] = 1'b0;
+    end
+
+    // The repeat goes to the youngest item in accept order. That is a queue entry when a slot
+    // was freed and taken again after the records filled up.
+    if (alloc_repeat && !youngest_is_skip_q && (repeat_q[youngest_entry] != '1)) begin
+      repeat_d[youngest_entry] = repeat_q[youngest_entry] + 1'b1;
+    end
+
+    if (alloc_entry) begin
+      valid_d[tail_q] = 1'b1;
+      closed_d[tail_q] = 1'b0;
+      fetched_d[tail_q] = 1'b0;
+      written_d[tail_q] = 1'b0;
+      info_d[tail_q] = '{
+          order: item_order_q,
+          event_num: accept_q.event_num,
+          end_bin: accept_q.end_bin,
+          window: accept_q.window,
+          late_limit: accept_q.late_limit
+      };
+      age_d[tail_q] = AgeW'(accept_q.age) + AgeW'(tb_i.tick);
+      lost_d[tail_q] = accept_q.lost;
+      truncated_d[tail_q] = '0;
+      late_d[tail_q] = '0;
+      hit_count_d[tail_q] = '0;
+      repeat_d[tail_q] = '0;
+    end
+  end
+
+  // EXPIRING BINS
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      for (int k = 0; k < WindowMax; k++) begin
+        expiring_d[i][k] = valid_q[i] && (k < int'(info_q[i].window))
+            && (age_q[i] == AgeW'(Horizon - 1 - k));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      closed_q <= '0;
+      fetched_q <= '0;
+      written_q <= '0;
+      info_q <= '0;
+      age_q <= '0;
+      lost_q <= '0;
+      truncated_q <= '0;
+      late_q <= '0;
+      expiring_q <= '0;
+      hit_count_q <= '0;
+      repeat_q <= '0;
+    end else begin
+      valid_q <= valid_d;
+      closed_q <= closed_d;
+      fetched_q <= fetched_d;
+      written_q <= written_d;
+      info_q <= info_d;
+      age_q <= age_d;
+      lost_q <= lost_d;
+      truncated_q <= truncated_d;
+      late_q <= late_d;
+      expiring_q <= expiring_d;
+      hit_count_q <= hit_count_d;
+      repeat_q <= repeat_d;
+    end
+  end
+
+  // QUEUE POINTERS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= '0;
+      tail_q  <= '0;
+      fetch_q <= '0;
+      write_q <= '0;
+      count_q <= '0;
+    end else begin
+      if (alloc_entry) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (seal_done) begin
+        head_q <= head_q + 1'b1;
+      end
+      if (fetch_done) begin
+        fetch_q <= fetch_q + 1'b1;
+      end
+      if (item_done && !item_done_skip) begin
+        write_q <= write_q + 1'b1;
+      end
+      count_q <= count_q + QueueLevelW'(alloc_entry) - QueueLevelW'(seal_done);
+    end
+  end
+
+  assign queue_level_o = count_q;
+  assign queue_high_o = (count_q >= QueueLevelW'(QueueBusyLevel));
+
+  // SKIP RECORDS
+  // Kept in flops rather than plt_fifo because the youngest record's repeat count is
+  // incremented in place while the queue and the records are both full.
+  assign skip_pop = item_done && item_done_skip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      skip_info_q   <= '0;
+      skip_repeat_q <= '0;
+      skip_head_q   <= '0;
+      skip_tail_q   <= '0;
+      skip_level_q  <= '0;
+    end else begin
+      if (alloc_skip) begin
+        skip_info_q[skip_tail_q] <= '{
+            order: item_order_q,
+            event_num: accept_q.event_num,
+            end_bin: accept_q.end_bin,
+            window: accept_q.window
+        };
+        skip_repeat_q[skip_tail_q] <= '0;
+        skip_tail_q <= skip_tail_q + 1'b1;
+      end
+      if (alloc_repeat && youngest_is_skip_q && (skip_repeat_q[youngest_skip] != '1)) begin
+        skip_repeat_q[youngest_skip] <= skip_repeat_q[youngest_skip] + 1'b1;
+      end
+      if (skip_pop) begin
+        skip_head_q <= skip_head_q + 1'b1;
+      end
+      skip_level_q <= skip_level_q + SkipLevelW'(alloc_skip) - SkipLevelW'(skip_pop);
+    end
+  end
+
+  // FRAME ORDER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      item_order_q <= '0;
+      next_order_q <= '0;
+      youngest_is_skip_q <= 1'b0;
+      skipped_q <= 1'b0;
+    end else begin
+      if (alloc_entry || alloc_skip) begin
+        item_order_q <= item_order_q + 1'b1;
+        youngest_is_skip_q <= alloc_skip;
+      end
+      if (item_done) begin
+        next_order_q <= next_order_q + 1'b1;
+      end
+      skipped_q <= alloc_skip || alloc_repeat;
+    end
+  end
+
+  assign skipped_o = skipped_q;
+
+  assign entry_is_next = valid_q[write_q] && !written_q[write_q]
+      && (info_q[write_q].order == next_order_q);
+  assign skip_is_next = (skip_level_q != '0) && (skip_info_q[skip_head_q].order == next_order_q);
+  assign item_valid = skip_is_next || (entry_is_next && closed_q[write_q]);
+  assign item_skip = skip_is_next;
+
+  always_comb begin
+    if (skip_is_next) begin
+      item_event   = skip_info_q[skip_head_q].event_num;
+      item_end_bin = skip_info_q[skip_head_q].end_bin;
+      item_window  = skip_info_q[skip_head_q].window;
+      item_repeat  = skip_repeat_q[skip_head_q];
+    end else begin
+      item_event   = info_q[write_q].event_num;
+      item_end_bin = info_q[write_q].end_bin;
+      item_window  = info_q[write_q].window;
+      item_repeat  = repeat_q[write_q];
+    end
+  end
+
+  // SYNC
+  always_comb begin
+    for (int k = 0; k < WindowMax; k++) begin
+      delivered_all[k] = 1'b1;
+      for (int r = 0; r < NumRegions; r++) begin
+        delivered_all[k] = delivered_all[k] && delivered[r][k];
+      end
+    end
+    for (int i = 0; i < QueueDepth; i++) begin
+      for (int k = 0; k < WindowMax; k++) begin
+        young[i][k] = (k < int'(info_q[i].window)) && (age_q[i] < AgeW'(Horizon - k));
+      end
+      if (fetched_q[i]) begin
+        completed[i] = '1;
+      end else if (fetch_q == QueueIdxW'(i)) begin
+        completed[i] = delivered_all;
+      end else begin
+        completed[i] = '0;
+      end
+    end
+  end
+
+  // A sync is applied one cycle late, when no tick can fall, to every entry that was pending
+  // in the sync cycle, including one allocated in that cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= 1'b0;
+      sync_entries_q <= '0;
+    end else begin
+      sync_q <= tb_i.sync;
+      if (tb_i.sync) begin
+        sync_entries_q <= valid_d;
+      end
+    end
+  end
+
+  // LAST READER
+  // The offset between two entries stays fixed as both ages count the same ticks, so the
+  // younger-entry comparison runs in two registered stages.
+  always_comb begin
+    for (int k = 0; k < WindowMax; k++) begin
+      last_d[k] = 1'b1;
+      for (int i = 0; i < QueueDepth; i++) begin
+        logic signed [OffsetW-1:0] distance;
+        distance = offset_q[i] + OffsetW'(k);
+        if (younger_q[i] && (distance >= 0) && (distance < OffsetW'(info_q[i].window))
+            && !lost_q[i][WindowIdxW'(distance)]) begin
+          last_d[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offset_q <= '0;
+      younger_q <= '0;
+      last_q <= '0;
+    end else begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        offset_q[i]  <= OffsetW'(age_q[fetch_q]) - OffsetW'(age_q[i]);
+        younger_q[i] <= valid_q[i] && ((QueueIdxW'(i) - head_q) > (fetch_q - head_q));
+      end
+      last_q <= last_d;
+    end
+  end
+
+  // FETCH
+  // Requests wait three cycles after the fetch entry changes or is filled, until the
+  // last-reader stages have seen it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_q <= SettleW'(SettleCycles);
+    end else if (fetch_done || (alloc_entry && (tail_q == fetch_q))) begin
+      settle_q <= SettleW'(SettleCycles);
+    end else if (settle_q != '0) begin
+      settle_q <= settle_q - 1'b1;
+    end
+  end
+
+  assign fetch_active = valid_q[fetch_q] && closed_q[fetch_q] && !fetched_q[fetch_q]
+      && (settle_q == '0);
+
+  plt_match_fetch #(
+      .AgeW(AgeW)
+  ) u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .active_i        (fetch_active),
+      .end_bin_i       (info_q[fetch_q].end_bin),
+      .window_i        (info_q[fetch_q].window),
+      .age_i           (age_q[fetch_q]),
+      .lost_i          (lost_q[fetch_q]),
+      .last_i          (last_q),
+      .done_o          (fetch_done),
+      .delivered_o     (delivered),
+      .walk_req_valid_o(walk_req_valid_o),
+      .walk_req_o      (walk_req_o),
+      .walk_req_ready_i(walk_req_ready_i),
+      .walk_valid_i    (walk_valid_i),
+      .walk_beat_i     (walk_beat_i),
+      .walk_ready_o    (walk_ready_o),
+      .merge_valid_o   (merge_valid),
+      .merge_beat_o    (merge_beat),
+      .merge_ready_i   (merge_ready)
+  );
+
+  // Never flushed: pending entries outlive a sync, and every stream already in the sorter
+  // must reach the writer to keep the stream count of its frame.
+  plt_sort u_sort (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (merge_valid),
+      .in_beat_i  (merge_beat),
+      .in_ready_o (merge_ready),
+      .out_valid_o(sorted_valid),
+      .out_beat_o (sorted_beat),
+      .out_ready_i(sorted_ready)
+  );
+
+  plt_match_write #(
+      .RepeatW(RepeatW)
+  ) u_write (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .chip_id_i     (chip_id_i),
+      .item_valid_i  (item_valid),
+      .item_skip_i   (item_skip),
+      .item_event_i  (item_event),
+      .item_end_bin_i(item_end_bin),
+      .item_window_i (item_window),
+      .item_repeat_i (item_repeat),
+      .item_done_o   (item_done),
+      .item_skip_o   (item_done_skip),
+      .entry_done_o  (entry_done),
+      .hit_count_o   (entry_hit_count),
+      .truncated_o   (entry_truncated),
+      .sort_valid_i  (sorted_valid),
+      .sort_beat_i   (sorted_beat),
+      .sort_ready_o  (sorted_ready),
+      .body_valid_o  (body_valid_o),
+      .body_o        (body_o),
+      .body_ready_i  (body_ready_i)
+  );
+
+  // HOLD REQUESTS
+  // Registered from the expiring mask, so the value sampled in a tick cycle can miss a read
+  // that ended in the two cycles before. That only costs a spare hold entry.
+  always_comb begin
+    hold_need_d = '0;
+    for (int r = 0; r < NumRegions; r++) begin
+      for (int i = 0; i < QueueDepth; i++) begin
+        bin_mask_t pending_bins;
+        pending_bins = expiring_q[i] & ~lost_q[i];
+        if (fetch_q == QueueIdxW'(i)) begin
+          pending_bins = pending_bins & ~delivered[r];
+        end
+        if (valid_q[i] && !fetched_q[i] && (pending_bins != '0)) begin
+          hold_need_d[r] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_need_q <= '0;
+    end else begin
+      hold_need_q <= hold_need_d;
+    end
+  end
+
+  assign hold_need_o = hold_need_q;
+
+  // SEAL
+  assign body_done = body_valid_o && body_ready_i;
+  assign body_reserve_done = body_done && body_o.reserve;
+  assign body_trailer_done = body_done && !body_o.reserve
+      && (word_type_e'(body_o.data[WordW-1-:2]) == WordTrailer);
+  assign seal_ready_entry = valid_q[head_q] && (reserved_q != '0)
+      && (age_q[head_q] >= AgeW'(Horizon));
+  assign seal_done = seal_valid_q && seal_ready_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      seal_valid_q <= 1'b0;
+      seal_data_q <= '0;
+      reserved_q <= '0;
+      frame_pending_q <= '0;
+    end else begin
+      if (seal_valid_q) begin
+        if (seal_ready_i) begin
+          seal_valid_q <= 1'b0;
+        end
+      end else if (seal_ready_entry) begin
+        seal_valid_q <= 1'b1;
+        seal_data_q <= '{
+            kind: WordTrailer,
+            hit_count: hit_count_q[head_q],
+            truncated: (lost_q[head_q] | truncated_q[head_q]) & window_mask(info_q[head_q].window),
+            late: late_q[head_q] & window_mask(info_q[head_q].window),
+            skipped: 1'b0,
+            window_unknown: 1'b0
+        };
+      end
+      reserved_q <= reserved_q + QueueLevelW'(body_reserve_done) - QueueLevelW'(seal_done);
+      frame_pending_q <= frame_pending_q + FramePendingW'(seal_done)
+          + FramePendingW'(body_trailer_done) - FramePendingW'(frame_pending_q != '0);
+    end
+  end
+
+  assign seal_valid_o = seal_valid_q;
+  assign seal_data_o = seal_data_q;
+  assign frame_o = (frame_pending_q != '0);
+
+  // COVERAGE
+  always_comb begin
+    coverage_d = coverage_q;
+    if (tb_i.sync) begin
+      coverage_d = '0;
+    end else begin
+      if (tb_i.tick) begin
+        coverage_d[tb_i.bin[SlotW-1:0]] = 1'b0;
+      end
+      if (accept_q.valid) begin
+        for (int k = 0; k < WindowMax; k++) begin
+          if (accept_q.covered[k]) begin
+            coverage_d[SlotW'(accept_q.end_bin-BinW'(k))] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coverage_q <= '0;
+    end else begin
+      coverage_q <= coverage_d;
+    end
+  end
+
+  assign coverage_o = coverage_q;
+
+  assign unused_inputs = ^{tb_i.word_tick, cfg_i, body_header.chip_id, body_header.zero};
+
+  // ASSERTIONS
+  logic frame_open_q;
+  logic body_header0;
+
+  assign body_header = header0_t'(body_o.data);
+
+  assign body_header0 = body_done && !body_o.reserve && (body_header.kind == WordHeader)
+      && !body_header.second;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      frame_open_q <= 1'b0;
+    end else if (body_header0) begin
+      frame_open_q <= 1'b1;
+    end else if (body_reserve_done || body_trailer_done) begin
+      frame_open_q <= 1'b0;
+    end
+  end
+
+  `PLT_ASSERT(queue_count_bound, count_q <= QueueLevelW'(QueueDepth))
+  `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q))
+  `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(SkipDepth))
+  `PLT_ASSERT(reserves_within_queue, reserved_q <= count_q)
+  `PLT_ASSERT(seal_after_reserve, seal_valid_o |-> reserved_q != '0)
+  `PLT_ASSERT(seal_stable, seal_valid_o && !seal_ready_i |=> seal_valid_o && $stable(seal_data_o))
+  `PLT_ASSERT(one_trailer_per_frame, body_header0 |-> !frame_open_q)
+  `PLT_ASSERT(trailer_inside_frame, body_reserve_done || body_trailer_done |-> frame_open_q)
+  `PLT_ASSERT(reserve_after_fetch, entry_done |-> fetched_q[write_q] && valid_q[write_q])
+  `PLT_ASSERT(
+      repeat_on_unwritten,
+      alloc_repeat && !youngest_is_skip_q |-> valid_q[youngest_entry] && !written_q[youngest_entry])
+  `PLT_ASSERT(frame_pending_bound, frame_pending_q < FramePendingW'(4))
+  `PLT_ASSERT_KNOWN(hold_need_known, hold_need_o)
+  `PLT_ASSERT_KNOWN(seal_valid_known, seal_valid_o)
+
+`ifndef SYNTHESIS
+  // Frames must reach the body port in accept order, whatever mix of queued and skipped.
+  logic [EventW-1:0] order_events[$];
+  logic order_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      order_events.delete();
+      order_error_q <= 1'b0;
+    end else begin
+      order_error_q <= 1'b0;
+      if (body_header0) begin
+        if (order_events.size() == 0) begin
+          order_error_q <= 1'b1;
+        end else begin
+          order_error_q <= (order_events[0] != body_header.event_num);
+          void'(order_events.pop_front());
+        end
+      end
+      if (accept_i.valid) begin
+        order_events.push_back(accept_d.event_num);
+      end
+    end
+  end
+
+  `PLT_ASSERT(frames_in_event_order, !order_error_q)
+`endif
+
+endmodule

@@ -1,0 +1,185 @@
+// Per-region walk requests for one queue entry and the region-order merge.
+`include "plt_assert.svh"
+
+module plt_match_fetch
+  import plt_pkg::*;
+#(
+    parameter int unsigned AgeW = 9,
+    parameter int unsigned FifoDepth = 4
+) (
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          active_i,
+    input  logic          [      BinW-1:0]                end_bin_i,
+    input  logic          [   WindowW-1:0]                window_i,
+    input  logic          [      AgeW-1:0]                age_i,
+    input  logic          [ WindowMax-1:0]                lost_i,
+    input  logic          [ WindowMax-1:0]                last_i,
+    output logic                                          done_o,
+    output logic          [NumRegions-1:0][WindowMax-1:0] delivered_o,
+    output logic          [NumRegions-1:0]                walk_req_valid_o,
+    output walk_request_t [NumRegions-1:0]                walk_req_o,
+    input  logic          [NumRegions-1:0]                walk_req_ready_i,
+    input  logic          [NumRegions-1:0]                walk_valid_i,
+    input  walk_beat_t    [NumRegions-1:0]                walk_beat_i,
+    output logic          [NumRegions-1:0]                walk_ready_o,
+    output logic                                          merge_valid_o,
+    output walk_beat_t                                    merge_beat_o,
+    input  logic                                          merge_ready_i
+);
+
+  localparam int unsigned WindowIdxW = $clog2(WindowMax);
+  localparam int unsigned CountW = WindowIdxW + 1;
+  localparam int unsigned BinAgeW = AgeW + 1;
+  localparam int unsigned BeatW = $bits(walk_beat_t);
+
+  // A read issued at this age could still be waiting when the hold entry times out, and the
+  // label would then match the newer bin moved in at the same tick. Such bins are dropped.
+  localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
+
+  localparam walk_beat_t ExpiredBeat = '{eos: 1'b1, status: WalkExpired, hit: '0};
+
+  logic [NumRegions-1:0] fifo_in_valid;
+  logic [NumRegions-1:0] fifo_in_ready;
+  walk_beat_t [NumRegions-1:0] fifo_in_beat;
+  logic [NumRegions-1:0] fifo_out_valid;
+  logic [NumRegions-1:0] fifo_out_ready;
+  walk_beat_t [NumRegions-1:0] fifo_out_beat;
+  logic [NumRegions-1:0][CountW-1:0] finished;
+
+  // MERGE STATE
+  logic [RegionW-1:0] merge_region_q;
+  logic [WindowIdxW-1:0] merge_bin_q;  // bins completed by region 7
+  logic merge_eos;
+
+  // REQUESTS PER REGION
+  for (genvar r = 0; r < NumRegions; r++) begin : g_region
+    logic [CountW-1:0] finished_q;  // bins whose stream has ended, oldest first
+    logic busy_q;  // walk accepted, status beat not yet in
+    logic request_q;
+    walk_request_t request_data_q;
+    logic [WindowMax-1:0] delivered_q;
+    logic pending;
+    logic [WindowIdxW-1:0] bin_index;
+    logic [BinAgeW-1:0] bin_age;
+    logic drop;
+    logic idle;
+    logic stream_end;
+    logic [$clog2(FifoDepth + 1)-1:0] unused_level;
+
+    assign pending = active_i && (finished_q < window_i);
+    assign bin_index = WindowIdxW'(window_i - finished_q - 1'b1);
+    assign bin_age = BinAgeW'(age_i) + BinAgeW'(bin_index);
+    assign drop = lost_i[bin_index] || (bin_age >= BinAgeW'(ReadAgeLimit));
+    assign idle = pending && !busy_q && !request_q;
+
+    // A dropped bin gets an expired status beat of its own, so the merge sees one stream per
+    // region and bin whatever was read.
+    assign fifo_in_valid[r] = busy_q ? walk_valid_i[r] : (idle && drop);
+    assign fifo_in_beat[r] = busy_q ? walk_beat_i[r] : ExpiredBeat;
+    assign walk_ready_o[r] = busy_q && fifo_in_ready[r];
+    assign stream_end = fifo_in_valid[r] && fifo_in_ready[r] && fifo_in_beat[r].eos;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        finished_q <= '0;
+        busy_q <= 1'b0;
+        request_q <= 1'b0;
+        request_data_q <= '0;
+        delivered_q <= '0;
+      end else if (done_o) begin
+        finished_q  <= '0;
+        delivered_q <= '0;
+      end else begin
+        if (stream_end) begin
+          finished_q <= finished_q + 1'b1;
+          delivered_q[bin_index] <= 1'b1;
+          busy_q <= 1'b0;
+        end
+        if (idle && !drop) begin
+          request_q <= 1'b1;
+          request_data_q <= '{
+              bin: end_bin_i - BinW'(bin_index),
+              held: (bin_age >= BinAgeW'(Horizon)),
+              last: last_i[bin_index]
+          };
+        end
+        if (request_q && walk_req_ready_i[r]) begin
+          request_q <= 1'b0;
+          busy_q <= 1'b1;
+        end
+      end
+    end
+
+    assign walk_req_valid_o[r] = request_q;
+    assign walk_req_o[r] = request_data_q;
+    assign delivered_o[r] = delivered_q;
+    assign finished[r] = finished_q;
+
+    plt_fifo #(
+        .Width(BeatW),
+        .Depth(FifoDepth)
+    ) u_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (fifo_in_valid[r]),
+        .in_ready_o (fifo_in_ready[r]),
+        .in_data_i  (fifo_in_beat[r]),
+        .out_valid_o(fifo_out_valid[r]),
+        .out_ready_i(fifo_out_ready[r]),
+        .out_data_o (fifo_out_beat[r]),
+        .level_o    (unused_level)
+    );
+
+    `PLT_ASSERT(beat_inside_walk, walk_valid_i[r] |-> busy_q)
+    `PLT_ASSERT(one_walk_at_a_time, request_q |-> !busy_q)
+    `PLT_ASSERT(finished_in_window, active_i |-> finished_q <= window_i)
+  end
+
+  // Checked outside the region loop, where Verilator 5.052 gave wrong $past values for it.
+  function automatic logic requests_held(
+      logic [NumRegions-1:0] waiting, logic [NumRegions-1:0] valid,
+      walk_request_t [NumRegions-1:0] previous, walk_request_t [NumRegions-1:0] current);
+    for (int r = 0; r < NumRegions; r++) begin
+      if (waiting[r] && (!valid[r] || (previous[r] != current[r]))) begin
+        return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  `PLT_ASSERT(request_stable, requests_held($past(walk_req_valid_o & ~walk_req_ready_i),
+                                            walk_req_valid_o, $past(walk_req_o), walk_req_o))
+
+  // MERGE
+  always_comb begin
+    fifo_out_ready = '0;
+    fifo_out_ready[merge_region_q] = active_i && merge_ready_i;
+  end
+
+  assign merge_valid_o = active_i && fifo_out_valid[merge_region_q];
+  assign merge_beat_o = fifo_out_beat[merge_region_q];
+  assign merge_eos = merge_valid_o && merge_ready_i && merge_beat_o.eos;
+  assign done_o = merge_eos && (merge_region_q == RegionW'(NumRegions - 1))
+      && (CountW'(merge_bin_q) == window_i - 1'b1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_region_q <= '0;
+      merge_bin_q <= '0;
+    end else if (done_o) begin
+      merge_region_q <= '0;
+      merge_bin_q <= '0;
+    end else if (merge_eos) begin
+      merge_region_q <= merge_region_q + 1'b1;
+      if (merge_region_q == RegionW'(NumRegions - 1)) begin
+        merge_bin_q <= merge_bin_q + 1'b1;
+      end
+    end
+  end
+
+  `PLT_ASSERT(streams_in_order, merge_eos |-> finished[merge_region_q] > CountW'(merge_bin_q))
+  `PLT_ASSERT(merge_stable, merge_valid_o && !merge_ready_i |=> $stable(merge_beat_o))
+
+endmodule
