@@ -26,7 +26,6 @@ package plt_pkg;
   localparam int unsigned BufPtrW = 8;
   localparam int unsigned BufCountW = 9;
   localparam int unsigned HoldDepth = 8;
-  localparam int unsigned HoldIdxW = 3;
   localparam int unsigned HoldAgeLimit = 384;  // a held bin is freed when its age reaches this
 
   // CAPTURE

@@ -1,0 +1,5 @@
+rtl/plt_pkg.sv
+rtl/plt_ram_1p.sv
+rtl/plt_fifo.sv
+rtl/plt_buf_walk.sv
+rtl/plt_buf.sv

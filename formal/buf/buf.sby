@@ -1,0 +1,19 @@
+[options]
+mode prove
+depth 1
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal
+prep -top plt_buf_formal
+
+[files]
+../../rtl/plt_assert.svh
+../../rtl/plt_pkg.sv
+../../rtl/plt_ram_1p.sv
+../../rtl/plt_fifo.sv
+../../rtl/plt_buf_walk.sv
+../../rtl/plt_buf.sv
+plt_buf_formal.sv
