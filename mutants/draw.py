@@ -1,0 +1,130 @@
+#!/usr/bin/env python3
+"""Draw the mutant table once: lines picked with shuf, one fault per line from a fixed operator list."""
+import csv
+import random
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+SEED = "pallet-roc-mutants"
+TOTAL = 30
+
+# Unit file -> the test that must catch a fault in it.
+UNIT_TESTS = {
+    "plt_timebase.sv": "unit-cap",
+    "plt_cap.sv": "unit-cap",
+    "plt_buf.sv": "unit-buf",
+    "plt_buf_walk.sv": "unit-buf",
+    "plt_match.sv": "unit-match",
+    "plt_match_fetch.sv": "unit-match",
+    "plt_match_write.sv": "unit-match",
+    "plt_sort.sv": "unit-sort",
+    "plt_frame.sv": "unit-frame",
+    "plt_rs_enc.sv": "unit-frame",
+    "plt_gf256.sv": "unit-gf256",
+    "plt_mask.sv": "unit-mask",
+    "plt_mask_bank.sv": "unit-mask",
+    "plt_mask_sweep.sv": "unit-mask",
+    "plt_census.sv": "unit-mask",
+    "plt_secded_enc.sv": "unit-secded",
+    "plt_secded_dec.sv": "unit-secded",
+    "plt_trig.sv": "unit-trig",
+    "plt_fastor.sv": "unit-trig",
+    "plt_coinc.sv": "unit-trig",
+    "plt_ctl.sv": "unit-ctl",
+    "plt_tmr_reg.sv": "unit-ctl",
+    "plt_counters.sv": "unit-ctl",
+}
+
+# Fixed operator list, tried on a line in a seeded random order.
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r" < ", " <= "),
+    (r" > ", " >= "),
+    (r" >= ", " > "),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?!=)", ""),
+    (r"~", ""),
+    (r" \^ ", " | "),
+    (r" & ", " | "),
+    (r" \| ", " & "),
+]
+
+CONTROL = re.compile(r"\b(if|case|valid|ready|state|full|empty|busy|tick|sync|eos|last|done)\b|_valid|_ready|state_")
+SKIP = re.compile(r"^\s*(//|`|assert|cover|\$|localparam|parameter|typedef|import|module|input|output|logic\s*\[?.*;\s*$)")
+
+
+def candidates(path):
+    rows = []
+    depth = 0
+    shadow = False
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        code = text.split("//")[0]
+        stripped = code.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            shadow = True
+        if shadow:
+            shadow = not stripped.startswith("`endif")
+            continue
+        if depth > 0 or stripped.startswith("`PLT_"):
+            depth += code.count("(") - code.count(")")
+            continue
+        if not stripped or SKIP.match(code) or "function" in stripped:
+            continue
+        if stripped.startswith("for ("):
+            continue
+        if any(re.search(old, code) for old, _ in OPERATORS):
+            kind = "control" if CONTROL.search(code) else "data"
+            rows.append((path.name, number, kind))
+    return rows
+
+
+def main():
+    root = Path(__file__).resolve().parent.parent
+    table = root / "mutants" / "table.csv"
+    if table.exists():
+        sys.exit("mutants/table.csv exists; the draw is done once, later draws only add rows")
+    pool = {"control": [], "data": []}
+    for name in UNIT_TESTS:
+        path = root / "rtl" / name
+        if not path.exists():
+            sys.exit(f"missing unit file {name}")
+        for row in candidates(path):
+            pool[row[2]].append(row)
+    rng = random.Random(SEED)
+    chosen = []
+    for kind in ("control", "data"):
+        listing = root / "build" / f"mutant_pool_{kind}.txt"
+        listing.parent.mkdir(parents=True, exist_ok=True)
+        listing.write_text("".join(f"{f}:{n}\n" for f, n, _ in pool[kind]))
+        seed_file = root / "build" / "mutant_seed.bin"
+        seed_file.write_bytes((SEED * 4000).encode())
+        picked = subprocess.run(["shuf", "-n", str(TOTAL // 2), f"--random-source={seed_file}", str(listing)],
+                                capture_output=True, text=True, check=True).stdout.split()
+        for entry in picked:
+            name, number = entry.split(":")
+            text = (root / "rtl" / name).read_text().splitlines()[int(number) - 1]
+            code = text.split("//")[0]
+            options = [op for op in OPERATORS if re.search(op[0], code)]
+            rng.shuffle(options)
+            old, new = options[0]
+            match = re.search(old, code)
+            mutated = text[:match.start()] + new + text[match.end():]
+            chosen.append([name, number, kind, text.strip(), mutated.strip(), UNIT_TESTS[name]])
+    with table.open("w", newline="") as handle:
+        writer = csv.writer(handle)
+        writer.writerow(["id", "file", "line", "class", "old", "new", "test"])
+        for index, row in enumerate(chosen, start=1):
+            writer.writerow([f"M{index:02d}"] + row)
+    print(f"wrote {len(chosen)} rows to {table}")
+
+
+if __name__ == "__main__":
+    main()

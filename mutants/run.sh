@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Apply each mutant of mutants/table.csv to a copy of the tree and run its test there.
+# Usage: mutants/run.sh [id...]   (default: every row). MUTANT_JOBS sets the parallel runs.
+set -uo pipefail
+root=$(cd "$(dirname "$0")/.." && pwd)
+work=${MUTANT_BUILD:-$root/build/mutants}
+jobs=${MUTANT_JOBS:-4}
+mkdir -p "$work"
+
+run_one() {
+  local id=$1 row file line old new test copy target current indent status
+  row=$(awk -v FPAT='([^,]*)|("[^"]*")' -v id="$id" \
+    '$1 == id {for (i = 2; i <= 7; i++) {gsub(/^"|"$/, "", $i); gsub(/""/, "\"", $i)}; print $2 "\t" $3 "\t" $5 "\t" $6 "\t" $7}' \
+    "$root/mutants/table.csv")
+  IFS=$'\t' read -r file line old new test <<<"$row"
+  copy="$work/$id"
+  rm -rf "$copy" && mkdir -p "$copy"
+  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  target="$copy/rtl/$file"
+  current=$(sed -n "${line}p" "$target" | sed 's/^ *//')
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE (line $line of $file changed)"
+    return
+  fi
+  indent=$(sed -n "${line}p" "$target" | sed 's/[^ ].*//')
+  awk -v n="$line" -v text="$indent$new" 'NR == n {print text; next} {print}' "$target" > "$target.new" \
+    && mv "$target.new" "$target"
+  timeout 900 make -C "$copy" BUILD="$copy/build" VENV="$root/build/venv" "$test" > "$copy/run.log" 2>&1
+  status=$?
+  if [ $status -eq 124 ]; then
+    # A wall-clock time-out is no kill.
+    echo "$id TIMEOUT $test"
+  elif [ $status -eq 0 ]; then
+    echo "$id SURVIVED $test"
+  elif [ -x "$copy/build/unit/${test#unit-}/sim" ]; then
+    echo "$id KILLED $test"
+  else
+    echo "$id NOBUILD $test"
+  fi
+}
+export -f run_one
+export root work
+
+ids=("$@")
+[ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(tail -n +2 "$root/mutants/table.csv" | cut -d, -f1)
+make -C "$root" --no-print-directory "$root/build/venv/bin/python" VENV="$root/build/venv" > /dev/null
+printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | tee "$work/results.txt"
+
+# Survivors must be waived with a reason in mutants/waived.csv, two at most.
+waived=$(tail -n +2 "$root/mutants/waived.csv" 2>/dev/null | cut -d, -f1)
+[ "$(echo "$waived" | grep -c .)" -le 2 ] || { echo "more than two waived mutants"; exit 1; }
+open=$(grep -E "SURVIVED|TIMEOUT" "$work/results.txt" | cut -d' ' -f1 | grep -vxF -f <(echo "$waived") || true)
+echo "killed: $(grep -c KILLED "$work/results.txt"), unwaived survivors: $(echo "$open" | grep -c .)"
+[ -z "$open" ]
