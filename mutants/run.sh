@@ -9,9 +9,10 @@ mkdir -p "$work"
 
 run_one() {
   local id=$1 row file line old new test copy target current indent status
-  row=$(awk -v FPAT='([^,]*)|("[^"]*")' -v id="$id" \
-    '$1 == id {for (i = 2; i <= 7; i++) {gsub(/^"|"$/, "", $i); gsub(/""/, "\"", $i)}; print $2 "\t" $3 "\t" $5 "\t" $6 "\t" $7}' \
-    "$root/mutants/table.csv")
+  row=$(python3 -c 'import csv, sys
+for r in csv.DictReader(open(sys.argv[1])):
+    if r["id"] == sys.argv[2]:
+        print("\t".join([r["file"], r["line"], r["old"], r["new"], r["test"]]))' "$root/mutants/table.csv" "$id")
   IFS=$'\t' read -r file line old new test <<<"$row"
   copy="$work/$id"
   rm -rf "$copy" && mkdir -p "$copy"
