@@ -12,7 +12,7 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 VENV       := $(BUILD)/venv
 PYTHON     := $(VENV)/bin/python
 
-.PHONY: all lint test elab unit top clean $(addprefix unit-,$(UNITS))
+.PHONY: all lint test elab unit top clean synth pnr mutants formal $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
 
 all: lint elab test
 
@@ -22,9 +22,13 @@ $(PYTHON):
 	$(VENV)/bin/pip install -q reedsolo galois
 
 # LINT
+# slang waivers: loop indices are int while sizes are int unsigned, which the sign warnings flag in
+# every generate loop; unused_* sinks collect inputs a module ignores on purpose, as Verilator asks.
+SLANG_WAIVERS := -Wno-sign-compare -Wno-arith-op-mismatch -Wno-sign-conversion -Wno-unused-but-set-variable
+
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl rtl/lint.vlt $(RTL) --top-module plt_top
-	slang --top plt_top -Weverything -Wno-unused-but-set-variable $(RTL)
+	slang --top plt_top -Irtl -Weverything -Werror $(SLANG_WAIVERS) $(RTL)
 
 # ELABORATION
 elab:
@@ -41,26 +45,121 @@ $(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
 	cd $(BUILD)/unit/$* && PATH=$(CURDIR)/$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
 
 # TOP-LEVEL TESTS
-TOP_TESTS := $(shell sed -e 's/\#.*//' -e '/^ *$$/d' dv/top/tests.txt 2>/dev/null | awk '{print $$1}')
+# A line of dv/top/tests.txt is "name plusargs". A line that also carries "# known:" is a listed
+# known issue: it runs and reports, but does not fail the target.
+TOP_LIST  ?= dv/top/tests.txt
+TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
 
 $(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh)
 	@mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
 	  $(RTL) $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv))
 
-top: $(BUILD)/top/sim $(PYTHON)
-	@set -e; cd $(BUILD)/top; fail=0; \
-	while read -r name args; do \
-	  case "$$name" in ''|\#*) continue;; esac; \
-	  if ./sim $(SIMFLAGS) +test=$$name $$args > $$name.log 2>&1 \
-	     && $(CURDIR)/$(PYTHON) $(CURDIR)/dv/top/check_link.py $$name.link >> $$name.log 2>&1; then \
-	    echo "PASS $$name"; \
-	  else \
-	    echo "FAIL $$name (see $(BUILD)/top/$$name.log)"; tail -5 $$name.log; fail=1; \
-	  fi; \
-	done < $(CURDIR)/dv/top/tests.txt; exit $$fail
+top: $(addprefix top-,$(TOP_TESTS))
+
+$(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/top/sim $(PYTHON)
+	@args=$$(awk -v name=$* '$$1 == name {sub(/#.*/, ""); $$1 = ""; print}' $(TOP_LIST)); \
+	known=$$(awk -v name=$* '$$1 == name && /# known:/' $(TOP_LIST)); \
+	cd $(BUILD)/top; \
+	if ./sim $(SIMFLAGS) +test=$* $$args > $*.log 2>&1 \
+	   && $(CURDIR)/$(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
+	  echo "PASS $*"; \
+	elif [ -n "$$known" ]; then \
+	  echo "KNOWN FAIL $* (a listed known issue, see README)"; \
+	else \
+	  echo "FAIL $* (see $(BUILD)/top/$*.log)"; tail -5 $*.log; exit 1; \
+	fi
 
 test: unit top
+
+# COVERAGE
+# Every unit and top-level test is rebuilt with line and cover-property coverage and run with the
+# plusargs of make test. A failed run leaves a marker instead of stopping make, so the report is
+# still printed, and dv/coverage.py then fails unless tests.txt lists the test as known. A failed
+# run contributes no data, because a simulation that ends in $fatal writes no coverage file.
+COV_DIR    := $(BUILD)/coverage
+COV_DATA   := $(abspath $(COV_DIR))/data
+COV_VFLAGS := $(VFLAGS) --coverage-line --coverage-user
+COV_RUNS   := $(addprefix top_,$(TOP_TESTS)) $(addprefix unit_,$(UNITS))
+
+.PHONY: coverage $(addprefix coverage-,$(COV_RUNS))
+
+coverage: $(addprefix coverage-,$(COV_RUNS))
+	python3 dv/coverage.py --data $(COV_DATA) --waivers dv/coverage_waivers.txt \
+	  --output $(COV_DIR) --goal 90 $(COV_RUNS)
+
+$(COV_DIR)/unit/%/sim: $(RTL) $(wildcard rtl/*.svh dv/unit/*/*.sv dv/unit/*/files.f)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) --Mdir $(@D) -o sim --top-module tb_$* \
+	  -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv) > $(@D)/build.log 2>&1 \
+	  || { tail -20 $(@D)/build.log; exit 1; }
+
+$(COV_DIR)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(COV_VFLAGS) --Mdir $(@D) -o sim --top-module tb_top -Idv/top \
+	  $(RTL) $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
+
+$(addprefix coverage-unit_,$(UNITS)): coverage-unit_%: $(COV_DIR)/unit/%/sim $(PYTHON)
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/unit_$*.*
+	@cd $(COV_DIR)/unit/$*; \
+	if PATH=$(CURDIR)/$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$* \
+	     +verilator+coverage+file+$(COV_DATA)/unit_$*.dat > sim.log 2>&1; then \
+	  echo "PASS unit $*"; \
+	else \
+	  echo "FAIL unit $* (see $(COV_DIR)/unit/$*/sim.log)"; tail -5 sim.log; \
+	  rm -f $(COV_DATA)/unit_$*.dat; touch $(COV_DATA)/unit_$*.failed; \
+	fi
+
+$(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PYTHON)
+	@mkdir -p $(COV_DATA)
+	@rm -f $(COV_DATA)/top_$*.*
+	@args=$$(awk -v name=$* '$$1 == name {sub(/#.*/, ""); $$1 = ""; print}' $(TOP_LIST)); \
+	known=$$(awk -v name=$* '$$1 == name && /# known:/' $(TOP_LIST)); \
+	cd $(COV_DIR)/top; \
+	if ./sim $(SIMFLAGS) +test=$* $$args +verilator+coverage+file+$(COV_DATA)/top_$*.dat \
+	     > $*.log 2>&1 \
+	   && $(CURDIR)/$(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
+	  echo "PASS top $*"; \
+	elif [ -n "$$known" ]; then \
+	  echo "KNOWN FAIL top $* (a listed known issue, no coverage data)"; \
+	  rm -f $(COV_DATA)/top_$*.dat; touch $(COV_DATA)/top_$*.known; \
+	else \
+	  echo "FAIL top $* (see $(COV_DIR)/top/$*.log)"; tail -5 $*.log; \
+	  rm -f $(COV_DATA)/top_$*.dat; touch $(COV_DATA)/top_$*.failed; \
+	fi
+
+# FORMAL
+# List conservation of the hit buffer at 16 entries and 8 bins, proved by 1-step k-induction.
+formal:
+	@mkdir -p $(BUILD)/formal
+	cd formal/buf && sby -f -d $(CURDIR)/$(BUILD)/formal/buf buf.sby
+
+# MUTANTS
+mutants:
+	mutants/run.sh
+
+# SYNTHESIS AND LAYOUT
+# The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR). make pnr lays out one unit
+# (PNR_UNIT), because the whole block is past 40,000 cells.
+SYN_DIR   := $(CURDIR)/$(BUILD)/synth
+PNR_UNIT  ?= plt_frame
+NUM_CORES ?= 4
+ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+             DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
+
+synth:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
+	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth PLT_REPORT_DIR=$(SYN_DIR) \
+	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+
+pnr:
+	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) finish
+	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) PLT_STAGE=route \
+	  PLT_REPORT_DIR=$(SYN_DIR)/pnr/$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
 
 clean:
 	rm -rf $(BUILD)

@@ -1,3 +1,4 @@
+// Formal harness for the hit buffer at 16 entries and 8 bins.
 module plt_buf_formal
   import plt_pkg::*;
 (

@@ -1,0 +1,147 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
+through it and reported only faults they could show. A second review of the plan, also by reading, added
+cases S1 to S6. Each fault below is given with its failing case, its severity, the fix now in the design,
+and the test or run that covers it. Test names are those of ``dv/top/tests.txt`` (top level, ``make top``)
+and ``dv/unit`` (unit level, ``make unit-<name>``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Late limit 50, L = 40, W = 1. A hit of bin e is transferred in the last cycle of bin e + 50 and
+       reaches its list after the tick that closed the event. It is in no frame and its bin is not flagged.
+       The same race at age 127 sets a late bit after the bin was sampled.
+     - high
+     - The late decision is made in the list-write cycle against that cycle's bin counter. A hit for a bin
+       that was already read is late.
+     - ``late_ages``
+   * - R2
+     - Late limit 25, L = 30. After the event is read, the late limit is raised to 100 and a hit of the
+       window bin arrives at age 40. It is stored in a bin already read and lost without a flag.
+     - high
+     - The read bit of R1 makes the hit late.
+     - ``late_limit_change``
+   * - R3
+     - Hits of one bin leave a region in arrival order, not column order, so a frame is out of order.
+     - high
+     - A double-buffered column sorter on every (bin, region) stream.
+     - ``reverse_columns``, ``unit-sort``
+   * - R4
+     - With a full queue, a skipped frame is written only after its owner seals, after a younger event.
+     - high
+     - Skipped frames are written right after the owner's trailer slot, in event-number order.
+     - ``skip_order``, ``unit-match``
+   * - R5
+     - L = 100, W = 8. A 300-hit bin at the old end of the window expires 168 cycles after the accept,
+       before a one-word-per-cycle path can read it.
+     - high
+     - A bin that a pending event needs is moved to a hold entry at the horizon and freed after its last
+       reader. Only a full hold table truncates.
+     - ``hold_exhaust``, ``accept_expiry``, ``target1_l100_w8``, ``unit-buf``
+   * - R6
+     - An event waits longer than the 256-bin wrap behind a stalled link, and a mod-256 age makes an old
+       bin look live.
+     - high
+     - Every event keeps a saturating age and sticky per-bin states. No decision recomputes a wrapped age.
+     - ``link_stall``, ``unit-match``
+   * - R7
+     - A latency change with coincidences in the delay line gives one accept the wrong window or duplicates
+       accepts.
+     - high
+     - A new L takes effect only when the delay line is empty. Coincidences are vetoed and counted until
+       then.
+     - ``master_latency``, ``unit-trig``
+   * - R8
+     - After a sync, an accept whose coincidence came before it reads old bins as live and empty, hits
+       stamped in the old time base are stored as new ones, and walkers follow freed pointers.
+     - high
+     - Bins older than the bins since the sync are expired everywhere. The accept window is computed from
+       the accept bin and L, so a pre-sync coincidence lands on expired bins. A sync frees every list and
+       stops every walker.
+     - ``sync_traffic``, ``unit-buf``, ``unit-match``
+   * - R9
+     - A scrub write-back overwrites a newer census or host mask write to the same word.
+     - medium
+     - Every bank write is an atomic read-modify-write in the bank arbiter.
+     - ``unit-mask``
+   * - R10
+     - A host rewriting one column keeps its reload pending at every column boundary and starves the sweep.
+     - medium
+     - At most one reload runs between two sweep columns.
+     - ``unit-mask``
+   * - R11
+     - The header needs 37 bits.
+     - low
+     - Two header words.
+     - every top-level test (frame parser)
+   * - R12
+     - The platform has no 256 x 39 macro for a mask bank.
+     - low
+     - Each bank uses a 256 x 64 macro with 25 bits unused.
+     - ``make synth``
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - The bin counter is at 12 when a sync clears it. A hit stamped 10 before the sync arrives at bin 30
+       with an apparent age of 20 and is stored as a hit of the new bin 10. The same happens to hits the
+       matrix still holds when the ports open after reset.
+     - high
+     - For a quarantine of one late limit after a sync or after the ports open, no bin is live. Later, only
+       bins stamped after the quarantine are live. Window bins inside it are flagged truncated.
+     - ``sync_traffic``, ``reset_traffic``, ``unit-cap``
+   * - S2
+     - Synthesis merges the three copies of a configuration bit into one flop, so one upset changes the
+       configuration for good and is never counted.
+     - high
+     - The copies and voters carry keep attributes, and the synthesis run counts three flops per
+       configuration bit.
+     - ``unit-ctl``, ``make synth``
+   * - S3
+     - After a chip reset in mid-block, the receiver cannot find the block boundary because nothing marks
+       the first word of a block.
+     - high
+     - A marker word, outside the code, starts every block. The receiver locks to its 64-word spacing.
+     - ``reset_traffic``, ``unit-frame``
+   * - S4
+     - ``accept_i`` and ``sync_i`` enter from another chip without a synchronizer or pulse rule, so one
+       flop can see an edge that another misses.
+     - high
+     - Both are synchronized and edge detected, with minimum high and low times of 2 cycles.
+       ``accept_o`` is high for 4 cycles, and the minimum dead time is 8 cycles.
+     - ``master_latency``, ``unit-trig``, ``unit-cap``
+   * - S5
+     - A sync expires every bin at once. The late flags of bins that were already read are never reported,
+       and the frame is sealed without a flag.
+     - medium
+     - At a sync, every pending event flags late every window bin still within the horizon.
+     - ``sync_traffic``, ``unit-match``
+   * - S6
+     - A skip count cannot supply the header of a skipped frame, and a sync during a full queue numbers the
+       skipped events wrongly.
+     - medium
+     - Up to 16 skipped accepts are recorded with their event number, E and W. Beyond that, frames repeat
+       the youngest record's window with the window-unknown flag.
+     - ``skip_order``, ``unit-match``

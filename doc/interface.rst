@@ -1,0 +1,290 @@
+Pallet-ROC interface specification
+==================================
+
+Pallet-ROC is the digital periphery of a 256 x 256 pixel readout chip. The matrix delivers discriminator
+hits on eight region ports, each serving 32 columns. The periphery stores every hit for 128 time bins,
+matches the stored hits to trigger accepts, and ships the hits of each trigger window as an event frame
+inside Reed-Solomon protected blocks on a 32-bit link. It also drives the chip fast-OR, finds layer
+coincidences in master mode, keeps an ECC-protected golden copy of the pixel mask, repairs the mask
+latches, and masks noisy pixels on its own.
+
+This document specifies what is seen at the ports and in the registers. The registers are listed in
+:doc:`registers`.
+
+Clocking and reset
+------------------
+
+There is one clock, ``clk_i``, at 400 MHz (2.5 ns). Every other rate is an enable derived from it.
+
+- A time bin is 8 cycles (20 ns). The bin counter is 8 bits and wraps after 256 bins (5.12 us).
+- A link word slot is 40 cycles (10 Mword/s, 320 Mb/s).
+
+``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the chip is in
+reset no port accepts a transfer. ``hit_ready_o``, ``pready_o`` and ``link_valid_o`` are low, and the
+configuration chain outputs are low. The region ports stay closed after reset until the golden mask is
+initialized (256 cycles). A host access to the golden mask in that time waits for the end of the
+initialization. A transfer offered in the first cycle in which a ready is high is taken normally.
+
+Ports
+-----
+
+=====================  =========  ======  =====================================================
+Port                   Direction  Width   Description
+=====================  =========  ======  =====================================================
+``clk_i``              in         1       Clock, 400 MHz
+``rst_ni``             in         1       Asynchronous reset, active low
+``hit_valid_i``        in         8       Region port valid, one bit per region
+``hit_ready_o``        out        8       Region port ready
+``hit_i``              in         8 x 27  Region hit: column in region (5), row (8), Gray bin (8),
+                                          ToT (6), most significant field first
+``bin_gray_o``         out        8       Current time bin, Gray code, to the matrix
+``col_or_i``           in         256     Column fast-OR lines, asynchronous
+``cfg_col_o``          out        8 x 5   Configuration chain column select
+``cfg_capture_o``      out        8       Configuration chain capture
+``cfg_shift_o``        out        8       Configuration chain shift
+``cfg_update_o``       out        8       Configuration chain update
+``cfg_data_o``         out        8 x 8   Configuration chain data to the matrix
+``cfg_data_i``         in         8 x 8   Configuration chain data from the matrix
+``fast_or_o``          out        1       Chip fast-OR
+``layer_or_i``         in         16      Layer fast-OR lines (master mode), asynchronous
+``accept_i``           in         1       Trigger accept (slave mode), asynchronous
+``accept_o``           out        1       Trigger accept (master mode)
+``busy_o``             out        1       Busy to the tower
+``ext_busy_i``         in         1       Busy from the tower, asynchronous
+``sync_i``             in         1       Tower sync, asynchronous
+``chip_id_i``          in         8       Chip identifier, static
+``link_data_o``        out        32      Link word
+``link_valid_o``       out        1       Link valid
+``link_ready_i``       in         1       Link ready
+``paddr_i`` ...        in/out     APB4    APB4 slave, 12-bit address, 32-bit data, same clock
+``irq_o``              out        1       Interrupt, level
+=====================  =========  ======  =====================================================
+
+Time base
+---------
+
+The bin counter advances every 8 cycles and ``bin_gray_o`` shows its Gray code (``g = b ^ (b >> 1)``).
+The matrix stamps every hit with the value of ``bin_gray_o`` at the hit time, so the chip and the matrix
+share one time base. The age of a bin is ``current bin - bin`` modulo 256.
+
+A rising edge of ``sync_i`` clears the bin counter and the event number. If ``sync_i`` is first sampled
+high at the end of cycle c, ``bin_gray_o`` shows bin 0 in cycle c + 3, and that cycle is the first of the
+bin. ``sync_i`` must stay high and then low for at least 2 cycles each.
+
+The chip counts the bins since the last sync, starting from 0 at the sync. After a reset, the count starts
+when the region ports open. For a quarantine of Q bins after a sync or after the ports open, where Q is the
+late limit at that moment, no bin is live. After it, a bin is live when its age is at most
+``min(127, since - Q)``. Hits of bins that are not live are dropped, and a window bin that is not live is
+flagged truncated. This rule keeps hits stamped in the old time base out of every frame, because the matrix
+can still deliver them after the sync or while the ports were closed.
+
+Region ports
+------------
+
+Each region port is valid/ready. A transfer takes place in a cycle with ``hit_valid_i`` and
+``hit_ready_o`` both high. Ready is low for the cycle after each transfer, so a port carries at most one hit
+every two cycles. The matrix presents hits in its own row-priority order, up to 1 us after their bin, so
+neither bin order nor column order is assumed.
+
+Each transferred hit is checked against the golden mask and then written to the buffer. The decision is
+made in the list-write cycle, which is 4 cycles after the transfer cycle, with the bin counter and the late
+limit of that cycle. Let ``a`` be the age of the hit's bin in that cycle. Exactly one of these happens:
+
+==============================================  ===============================================  ===============
+Condition, checked in this order                Outcome                                          Counter
+==============================================  ===============================================  ===============
+pixel masked in the golden mask                 dropped, its column is reloaded at once          masked hits
+bin not live (``a`` >= 128, quarantine)         dropped                                          late hits
+``a`` > late limit, or the bin was already read dropped, the bin is flagged late                 late hits
+region buffer full (256 hits)                   dropped, the bin is flagged truncated            overflow drops
+otherwise                                       stored                                           accepted hits
+==============================================  ===============================================  ===============
+
+The mask check uses the golden mask as it was in the cycle after the transfer (the lookup cycle). A mask
+write takes effect for every hit whose lookup comes after the write cycle.
+
+A late flag is set only while the bin is within the horizon (age 127 or less). It then appears in every
+frame whose window holds that bin. A bin counts as read once the first event that covers it has started
+reading it. With a constant late limit this never makes a hit late, because an event is read only after its
+window has closed. It matters when the late limit is raised after an accept.
+
+Triggers
+--------
+
+Every accept gets the next 16-bit event number, starting at 0 after reset or sync. Its window is the W bins
+ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 8 bins) and the late limit
+(25 to 100 bins) are taken when the accept is registered.
+
+- **Slave mode.** Each rising edge of ``accept_i`` is one accept. ``accept_i`` must stay high and then low
+  for at least 2 cycles each. The accept bin is the bin shown on ``bin_gray_o`` in the cycle at whose end
+  ``accept_i`` is first sampled high. ``accept_o`` stays low.
+- **Master mode.** The 16 ``layer_or_i`` lines are synchronized, gated by the layer enable mask, and each
+  is stretched for the programmed 1 to 32 cycles from its rising edge. A coincidence is the first cycle in
+  which n consecutive enabled layers (n from 2 to 4) are stretched together. A coincidence is vetoed
+  during the dead time of the previous taken coincidence, while ``busy_o`` or ``ext_busy_i`` is high, and
+  while a latency or mode change is pending. ``accept_o`` rises exactly 8L cycles after the cycle at whose
+  end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept bin is
+  the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
+  ``accept_i`` is ignored.
+- A new L or mode takes effect only when no coincidence is in flight. Coincidences are vetoed and counted
+  until then.
+
+The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
+mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
+programmed number of rising edges in a throttle interval is removed from the OR for the next interval.
+
+``busy_o`` is high while the derandomizer holds more than 1,536 words or the trigger queue holds 12 or more
+events.
+
+Events and frames
+-----------------
+
+**Queue.** An accepted event waits in a 16-entry trigger queue from its accept until its trailer is sealed.
+If an accept finds the queue full, its event becomes a skipped event. Up to 16 skipped events are recorded
+with their event number, E and W. Beyond that, further skipped events are only counted on the youngest
+event held, which is a queue entry or a record, whichever was accepted last. Their frames repeat that
+event's E and W with the window-unknown flag set, so that they still follow it in event-number order. Every accept yields exactly one
+frame, and frames leave in event-number order.
+
+**Close and read.** An event closes at the bin tick at which the age of E passes the event's late limit.
+From then on every hit of its window is either stored or flagged late. Closed events are read in queue
+order. For each window bin, oldest first, the hits of regions 0 to 7 are read in turn, and each region's
+hits of that bin are put in column order, keeping arrival order within a column. A frame therefore holds
+its hits in bin order, then global column order, then arrival order. Reading frees nothing, so a hit in
+two overlapping windows appears in both frames.
+
+**Horizon and holds.** A bin leaves the horizon when its age reaches 128. If an unfinished event still
+needs the bin, the region keeps its hits in one of 8 hold entries until the last such event has read them.
+A bin is flagged truncated if no hold entry is free, if it has been held for 256 bins, or if it is lost for
+any other reason before it is read.
+
+**Seal.** The trailer of a frame is written once its newest window bin E has left the horizon and every
+older frame has been sealed. The late flag of a bin is final at that point. The body of a frame can leave on
+the link before its trailer is sealed.
+
+**Flags.** Bit k of the truncated and late masks refers to bin E - k. Bits W and above are zero.
+
+==================  ==================================================================================
+Flag                Set for a window bin when
+==================  ==================================================================================
+truncated           a hit of that bin was dropped because its region buffer was full; or the bin was
+                    not live at the accept; or it left the horizon before it was read and could not be
+                    held; or a sync came before it was read. A skipped frame has all W bits set.
+late                a hit of that bin was dropped as late while the bin was within the horizon; or a sync
+                    came while the bin was within the horizon and the frame was not yet sealed.
+==================  ==================================================================================
+
+Every hit that reaches the chip within the late limit and is not masked appears in every frame whose window
+holds its bin, unless that bin is flagged.
+
+**Frame format.** A frame is two header words, its hit words, and one trailer word. Every word carries its
+type in bits 31:30.
+
+=========  ========  =====================================================================
+Word       Bits      Field
+=========  ========  =====================================================================
+header 0   31:30     type ``01``
+           29        0
+           28:21     chip ID (``chip_id_i``)
+           20:5      event number
+           4:0       zero
+header 1   31:30     type ``01``
+           29        1
+           28:21     window end bin E
+           20:17     window length W, 1 to 8
+           16:0      zero
+hit        31:30     type ``10``
+           29:22     column, 0 to 255 (region x 32 + column in region)
+           21:14     row
+           13:6      bin (binary)
+           5:0       ToT
+trailer    31:30     type ``11``
+           29:18     number of hit words in the frame
+           17:10     truncated mask
+           9:2       late mask
+           1         skipped event (no hits)
+           0         window unknown (a skipped event beyond the 16 records)
+pad        31:0      ``0x00000000``
+=========  ========  =====================================================================
+
+Link
+----
+
+Frames are packed back to back into blocks. A block is one marker word ``0x5A5AA5A5``, 59 data words and 4
+parity words, 64 words in all. The parity is RS(255,239) shortened to 252 bytes, over GF(2^8) with the
+polynomial x^8+x^4+x^3+x^2+1, generator roots alpha^0 to alpha^15, alpha = 2. The message is the 236 bytes
+of the 59 data words, each word most significant byte first, and the 16 parity bytes follow in the same
+byte order. The marker is outside the code.
+
+A block starts only when a frame word is ready to send. Once started it is completed, and a data slot for
+which no frame word is ready carries a pad word. Pad words can fall anywhere between frame words, and the
+receiver drops them.
+
+``link_valid_o`` rises only at the start of a word slot (every 40 cycles) and stays high, with
+``link_data_o`` stable, until the cycle in which ``link_ready_i`` is high. It is then low until the next slot
+start. The link therefore carries at most one word per 40 cycles. A receiver locks to the block boundary
+after it has seen the marker three times 64 words apart, and drops lock when two expected markers are
+missing. After a chip reset the link starts a new block.
+
+Golden mask and configuration chains
+------------------------------------
+
+The golden mask holds one bit per pixel (1 = masked) in eight region banks with SEC-DED protection. It is
+all unmasked after reset. The chip keeps the pixel mask latches equal to it through one configuration chain
+per region. The matrix holds a 256-bit shift register SR per region.
+
+- ``cfg_capture_o`` high for one cycle loads SR with the latches of column ``cfg_col_o`` (SR bit i is row i).
+- ``cfg_shift_o`` high for one cycle shifts SR by 8 bits. During that cycle ``cfg_data_i`` shows SR[7:0],
+  and SR becomes ``{cfg_data_o, SR[255:8]}``.
+- ``cfg_update_o`` high for one cycle loads the latches of column ``cfg_col_o`` from SR.
+
+At most one of the three is high in a cycle, and ``cfg_col_o`` is stable from capture to update. A sweep
+visits every column of a region in turn with a capture, 32 shifts that bring the golden column in (rows 0
+to 7 first) while the latch values come out, and an update only if they differ. A column is also reloaded
+at once after a mask leak (a hit from a pixel that is masked in the golden mask), a census decision or a
+host write to the mask. At most one reload runs between two sweep columns, so a latch upset is repaired
+within 8 us.
+
+The same sweep reads every golden word. A single-bit error is corrected and written back. A word with a
+double-bit error is rewritten as all masked, its address is latched and an interrupt is raised.
+
+The noise census watches one column (256 pixels) at a time for the programmed dwell. A hit of a watched
+pixel is counted only if no accept window covered its bin. At the end of the dwell every pixel with more
+than the programmed number of counted hits is masked in the golden mask, logged, and its column is reloaded.
+The census then moves to the next column. A census sweep is 256 dwells.
+
+Where requests meet
+-------------------
+
+=========================================================  =================================================
+Requests                                                   Outcome
+=========================================================  =================================================
+Mask write (host, census, scrub) and a hit lookup of the   The lookup sees the value after the write only if
+same word                                                  it is issued after the write cycle.
+Scrub write-back and a host or census write to one word    Each write is a read-modify-write of its own. The
+                                                           newer write is never lost.
+Column reload and hits from the same column                Hits checked before the golden write are judged
+                                                           by the old value. The latch state does not
+                                                           change the frame content, which follows the
+                                                           golden mask only.
+Late-limit write and a hit in the capture pipeline         The value in the hit's list-write cycle decides.
+L, W or late-limit write and an accept                     The values in the cycle the accept is registered
+                                                           are used. A write within 4 cycles of an accept
+                                                           may fall on either side.
+``accept_i`` and ``sync_i`` sampled within 4 cycles of     The order is free. The accept is numbered either
+each other                                                 before or after the sync.
+Accept and a window bin leaving the horizon in one cycle   The bin is held, as at any other expiry.
+Two accepts with overlapping windows                       Each frame holds every hit of its window.
+Sync while events are pending                              Every unread window bin is flagged truncated, and
+                                                           every window bin still within the horizon is
+                                                           flagged late. The frames still leave in order.
+=========================================================  =================================================
+
+Reset and sync
+--------------
+
+A reset clears every buffered hit, every pending event and the derandomizer. Frames not yet sent are lost,
+the event number restarts at 0, and the link restarts with a new block. The tower must send a sync after a
+chip reset before the chip's event numbers agree with the other chips. A sync expires every buffered bin
+at once, stops every read in progress, and restarts the event number. Frames already built and pending
+events are still sent, with the flags given above.

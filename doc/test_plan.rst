@@ -1,0 +1,210 @@
+Top-level test plan
+===================
+
+The top-level testbench in ``dv/top`` runs the whole chip among behavioral models of its surroundings and
+checks what comes out of its ports against one transaction-level reference model. The model and the tests
+are written from the interface specification and the register map only, never from the RTL.
+
+Testbench
+---------
+
+The chip is surrounded by these models:
+
+- The pixel matrix fires Poisson hits over the whole chip, 300-hit clusters and hot pixels. Every hit is
+  stamped with the Gray bin on ``bin_gray_o`` at the time it fires. The hits of a cluster fire in one bin
+  and are spread with standard deviations of 32 columns and 16 rows, so a cluster reaches three or four
+  regions and no region needs more than 1 us to deliver its share.
+- Each region serves its waiting hits in row-priority order after a readout delay, one hit every two cycles
+  at most. A small fraction of hits can be held back 51 to 140 bins, which makes them late or beyond the
+  horizon.
+- The matrix holds the mask latches and one 256-bit shift register per region and answers the configuration
+  chain. Hits of pixels whose latch is set are suppressed. Latch upsets can be injected at a given rate.
+- The column fast-OR lines follow the matrix hits. The layer fast-OR lines carry particles that cross four
+  layers, with a fixed cable delay per layer and a jitter of up to 2 cycles.
+- The serializer raises ``link_ready_i`` at random, can stall for a given number of cycles, and flips up to 8
+  code bytes per block. It logs every word as sent and as received in ``<test>.link``.
+- An APB4 host programs the trigger registers and reads the counters.
+
+Reference model
+---------------
+
+The model sees only the ports. It follows the bin counter on ``bin_gray_o``, the region transfers, the
+accepts, syncs and resets. Each hit is judged in its list-write cycle, 4 cycles after the transfer, with
+the rules of the interface specification: masked, not live, late, region buffer full, or stored. For each
+accept the model derives the event number, E, W and the late limit, and marks the window bins that are not
+live.
+
+The specification leaves a few outcomes to the design. There the model keeps both outcomes, and the frame
+must carry the flag that explains a missing hit. This applies to:
+
+- the bin in which the bin count starts after the ports open, which is known to one bin,
+- the free entries of a region buffer, which the model bounds from both sides because held bins are freed
+  at a time the ports do not show,
+- the hold table, which the model counts as full once eight window bins of events without a trailer on the
+  link have left the horizon,
+- a hit that meets a bin already read, which happens only after the late limit was raised,
+- an accept that may find the trigger queue full while older events wait for their seal.
+
+Checks
+------
+
+Frames are rebuilt from the link. A block must start with the marker, every 64 words from a reset, and its
+first data slot must hold a frame word. Pad words must be zero and are dropped. For every frame we check:
+
+- One frame per accept, in event-number order, with the right event number, chip ID, E and W.
+- In a window bin without a flag, exactly the hits the model stored. In a flagged bin, a subset. Hits are
+  in bin, then column, then arrival order.
+- Every flag the model requires is present, and no flag is set without a possible cause.
+- The trailer hit count matches, and bits at and above W are zero.
+- A skipped frame has no hits, all W truncated bits and no late bit. A frame with the window-unknown flag
+  appears only once 16 skipped events are unsent and repeats the window of the youngest skip record.
+
+``dv/top/check_link.py`` decodes every block from the flipped words with reedsolo, compares the result with
+the sent data, and compares the sent parity with reedsolo's encoding. It also compares 4,096 GF(2^8)
+products and the generator polynomial between reedsolo and galois.
+
+The testbench also checks at the ports:
+
+- ``hit_ready_o`` is low in reset and until the ports open, at least 256 cycles after reset release, and
+  after that it is low exactly in the cycle after each transfer.
+- An APB transfer started in the first cycle after a reset is answered only after those 256 cycles.
+- A bin lasts 8 cycles, and bin 0 appears 3 cycles after a sync edge.
+- ``link_valid_o`` rises only at a word slot start and holds its word until ``link_ready_i``.
+- ``busy_o`` is high while 12 or more events are certainly queued, and low while the model bounds the queue
+  below 12 and the derandomizer at 1,536 words.
+- ``fast_or_o`` equals the OR of the column lines delayed by a constant number of cycles, 4 at most.
+- In slave mode ``accept_o`` stays low. In master mode it rises exactly 8L cycles after the completing layer
+  edge and stays high for 4 cycles.
+- Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
+  golden column, and every injected latch upset is repaired within 8 us.
+- After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
+  frames and skipped accepts agree with the model.
+
+Target 1 is measured over every transferred hit whose bin lies in a window. The fraction that appears in
+frames must be at least 99.9%, and every missing hit must lie in a flagged bin. A target-1 run is only valid
+if no hit took longer than 1 us to leave the matrix, so the test also checks that.
+
+Tests
+-----
+
+Each test has its own seed in ``dv/top/tests.txt``. Unless noted, L = 50, W = 4 and the late limit is 50.
+
+=====================  ==========================================================  =====================
+Test                   Stimulus                                                    Requirement or case
+=====================  ==========================================================  =====================
+``smoke``              12 hits in four bins and one accept                         end to end
+``random_traffic``     20 Mhit/s, clusters, hot pixels, held-back hits, latch      random traffic with
+                       upsets, random accepts, random link ready with stalls       backpressure
+``gray_wrap``          windows whose bins cross from bin 255 to bin 0              Gray wrap
+``accept_expiry``      L = 100, W = 8, a cluster in the oldest bin, and a second   accept while a window
+                       accept registered within 4 cycles of the tick at which      bin expires, R5
+                       that bin leaves the horizon
+``overlap``            accepts 1 to 4 bins apart with clusters in shared bins      overlapping windows
+``derand_full``        link stopped for 60,000 cycles while 14 cluster events      full derandomizer,
+                       and 10 more accepts arrive                                  busy, no hang
+``skip_order``         L = 60, 96 accepts against a full queue and full skip       R4, S6
+                       records
+``hold_exhaust``       L = 100, W = 8, clusters in 12 consecutive bins, six        R5
+                       overlapping events
+``link_stall``         link stopped for 40,000 cycles, events wait far longer      R6
+                       than 256 bins
+``sync_traffic``       sync with an event pending, hits stamped before the sync,   R8, S1, S5
+                       windows before the sync and in the quarantine
+``reset_traffic``      three resets in mid-traffic, a hit and an APB read in the   reset under traffic
+                       first cycle after each
+``late_ages``          L = 40, W = 1, hits at list-write ages 49 to 51 around the  R1
+                       close and 126 to 128 around the expiry tick
+``late_limit_change``  L = 30, W = 1, late limit raised from 25 to 100 after the   R2
+                       event was read
+``reverse_columns``    five hits per region and bin in falling column order, two   R3
+                       in one column
+``buffer_full``        280 hits into one region within 70 bins, twice              buffer overflow flag
+``master_latency``     master mode at L = 25, 50, 73 and 100, then L changed       target 2, R7, S4
+                       both ways with a coincidence in flight
+``target1``            20 Mhit/s, 300-hit clusters at 5 kHz, triggers at 20 kHz    target 1
+``target1_mid``        as ``target1`` at L = 75, W = 6                              target 1
+``target1_l100_w8``    as ``target1`` at L = 100, W = 8                             target 1, R5
+=====================  ==========================================================  =====================
+
+A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
+window bin and the other half anywhere in the window. The rest of the triggers are Poisson.
+
+Running
+-------
+
+``make top BUILD=build/<name>`` builds the testbench and runs every line of ``dv/top/tests.txt``. A test
+passes when the simulation prints PASS and the link checker passes. The log of each test ends with a
+summary of the hits, frames, flags, link and counters, and ``+trace`` prints every accept and frame.
+
+Results
+-------
+
+We ran ``make -k -j2 top`` on the design as it stood when this plan was written. The suite takes about 4
+minutes on two cores once the testbench is built. In-window hits count every transferred hit whose bin lies
+in a window, once per frame, so overlapping windows count a hit twice.
+
+=====================  ======  =========  ==================  ==============================================
+Test                   Result  Accepts    In-window hits in   Remarks
+                                          frames
+=====================  ======  =========  ==================  ==============================================
+``smoke``              pass    1          12 of 12
+``random_traffic``     pass    13         623 of 623          4 latch upsets repaired, worst 842 cycles
+``gray_wrap``          pass    6          367 of 367
+``accept_expiry``      pass    18         1,810 of 1,810      no bin truncated
+``overlap``            pass    9          1,520 of 1,520
+``derand_full``        pass    24         879 of 4,285        busy raised, 4 skipped, 128 of 160 bins
+                                                              truncated while the link was stopped
+``skip_order``         fail    96         19 of 36            66 skipped frames, window-unknown frames
+                                                              carry the wrong window (see below)
+``hold_exhaust``       pass    18         2,201 of 13,015     131 of 144 bins truncated, within the
+                                                              model's hold bound
+``link_stall``         pass    20         2,188 of 3,027      46 of 80 bins truncated, within the
+                                                              model's hold bound
+``sync_traffic``       pass    18         515 of 773          24 bins lost to the quarantine, 12 late flags
+                                                              from the syncs
+``reset_traffic``      fail    16         322 of 323          APB answers before the mask is initialized
+                                                              (see below), 3 events cut by resets
+``late_ages``          pass    16         24 of 48            12 late flags, all required
+``late_limit_change``  pass    3          3 of 9              every raised-limit hit flagged late
+``reverse_columns``    pass    4          768 of 768
+``buffer_full``        pass    8          72 of 120           48 overflow drops, 12 bins truncated
+``master_latency``     pass    15         8 of 8              every accept exactly 8L cycles after the edge,
+                                                              2 vetoes counted
+``mask_leak``          pass    30         22 of 22            24 masked hits, 12 upsets repaired, worst 222
+                                                              cycles
+``target1``            pass    14         1,217 of 1,217      100%
+``target1_mid``        pass    16         934 of 934          100%
+``target1_l100_w8``    pass    25         2,786 of 2,786      100%
+=====================  ======  =========  ==================  ==============================================
+
+Two tests fail on disagreements between the design and the interface specification:
+
+- ``skip_order``: once 16 skipped events are unsent and an accepted event has come after the youngest skip
+  record, the next window-unknown frame repeats the window of that accepted event (event 69 shows E 174,
+  the window of event 68) instead of the youngest record's window (E 107).
+- ``reset_traffic``: an APB read started in the first cycle after reset release is answered 3 cycles later.
+  The interface specification keeps ``pready_o`` low until the golden mask is initialized, while the
+  register description allows a transfer in the first cycle after reset. One of the two documents has to
+  change.
+
+The target-1 runs in the suite are short. Each holds 900 to 2,800 in-window hits, which cannot resolve
+99.9% on its own. We therefore also ran ``target1_l100_w8`` with ``+seed=121 +length=4000000
++cycles=6000000`` (10 ms of chip time, 13 minutes). All 12,388 in-window hits of its 197 frames were in
+the frames, and the link checker decoded its 354 blocks. The other two settings have not been run at that
+length.
+
+Limits of the testbench
+-----------------------
+
+- The free entries and the hold table are bounded, not modelled. In the stress tests almost every truncated
+  flag is therefore allowed, and only the target-1 runs and ``accept_expiry`` show that bins are not
+  truncated without need.
+- Whether an accept finds the queue full, and whether a skipped event gets a record, is left open whenever
+  older events may be waiting for their seal. Either frame type is then accepted.
+- ``busy_o`` is only required high from the queue count. The derandomizer side is checked by ``derand_full``
+  seeing busy rise.
+- Accepts and syncs are kept at least 8 cycles apart, and register writes at least 16 cycles from an accept,
+  so the cases in which the specification leaves the order free are not run.
+- Master mode is run only with clean coincidences. Dead time, ``busy_o`` and ``ext_busy_i`` vetoes, the
+  column mask, the throttle, the census and the ECC and TMR upsets are not run at the top level.
+- Directed hits bypass the row-priority order of the matrix.

@@ -1,0 +1,74 @@
+// APB4 host, driven and sampled on the falling clock edge.
+module tb_apb
+  import plt_pkg::*;
+  import tb_top_pkg::*;
+(
+    input  logic                clk_i,
+    output logic [ApbAddrW-1:0] paddr_o,
+    output logic                psel_o,
+    output logic                penable_o,
+    output logic                pwrite_o,
+    output logic [ApbDataW-1:0] pwdata_o,
+    output logic [         3:0] pstrb_o,
+    output logic [         2:0] pprot_o,
+    input  logic [ApbDataW-1:0] prdata_i,
+    input  logic                pready_i,
+    input  logic                pslverr_i
+);
+
+  localparam int WaitLimit = 2000;  // covers the mask initialization after a reset
+
+  longint accesses;
+  longint waits;
+
+  initial begin
+    paddr_o = '0;
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    pwrite_o = 1'b0;
+    pwdata_o = '0;
+    pstrb_o = '0;
+    pprot_o = '0;
+  end
+
+  // The setup phase is the cycle in which the task is called, at a falling edge.
+  task automatic access (input bit write, input logic [ApbAddrW-1:0] addr,
+                         input logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata,
+                         output bit error);
+    int waited = 0;
+    paddr_o = addr;
+    pwrite_o = write;
+    pwdata_o = write ? wdata : '0;
+    pstrb_o = write ? 4'hF : 4'h0;
+    pprot_o = '0;
+    psel_o = 1'b1;
+    penable_o = 1'b0;
+    @(negedge clk_i);
+    penable_o = 1'b1;
+    while (!pready_i) begin
+      @(negedge clk_i);
+      waited++;
+      if (waited > WaitLimit)
+        $fatal(1, "APB access to %03x got no pready in %0d cycles", addr, WaitLimit);
+    end
+    rdata = prdata_i;
+    error = pslverr_i;
+    @(negedge clk_i);
+    psel_o = 1'b0;
+    penable_o = 1'b0;
+    accesses++;
+    waits += waited;
+  endtask
+
+  task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,
+                       output bit error);
+    logic [ApbDataW-1:0] unused;
+    access (1'b1, addr, data, unused, error);
+  endtask
+
+  task automatic read(input logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data,
+                      output bit error);
+    access (1'b0, addr, '0, data, error);
+  endtask
+
+endmodule

@@ -1,0 +1,403 @@
+// Behavioral pixel matrix with region readout, mask latches and configuration chains.
+module tb_matrix
+  import plt_pkg::*;
+  import tb_top_pkg::*;
+(
+    input  logic                                   clk_i,
+    input  logic                                   in_reset_i,
+    input  logic                                   active_i,       // ports open
+    input  logic      [      BinW-1:0]             bin_gray_i,
+    input  logic      [NumRegions-1:0]             hit_ready_i,
+    output logic      [NumRegions-1:0]             hit_valid_o,
+    output port_hit_t [NumRegions-1:0]             hit_o,
+    output logic      [   NumCols-1:0]             col_or_o,
+    input  logic      [NumRegions-1:0][  ColW-1:0] cfg_col_i,
+    input  logic      [NumRegions-1:0]             cfg_capture_i,
+    input  logic      [NumRegions-1:0]             cfg_shift_i,
+    input  logic      [NumRegions-1:0]             cfg_update_i,
+    input  logic      [NumRegions-1:0][ChainW-1:0] cfg_data_i,
+    output logic      [NumRegions-1:0][ChainW-1:0] cfg_data_o
+);
+
+  localparam longint RepairLimit = 3200;  // 8 us
+  localparam longint ReadoutLimit = 400;  // 1 us
+  localparam longint StepLimit = 200;  // cycles a sweep step may take
+  localparam int ChainShifts = NumRows / ChainW;
+  localparam real CyclesPerSecond = 400.0e6;
+
+  typedef struct {
+    int col;  // in region
+    int row;
+    int stamp;  // Gray
+    int tot;
+    longint eligible;
+    longint fired;
+    bit held_back;  // deliberately delivered past the late limit
+  } pixel_hit_t;
+
+  typedef struct {
+    pixel_hit_t hit;
+    longint at;
+    bit exact;
+  } directed_hit_t;
+
+  typedef struct {
+    int region;
+    int col;
+    int row;
+    longint cycle;
+  } upset_t;
+
+  typedef struct {
+    int  col;   // global
+    int  row;
+    real rate;  // per cycle
+  } hot_pixel_t;
+
+  tb_random rng;
+  longint cycle;
+  int bin_phase;
+  logic [BinW-1:0] gray_last;
+
+  // TRAFFIC SETTINGS
+  real background_rate;  // hits per cycle, whole chip
+  int skew_max = 40;  // cycles of readout delay on top of the ToT
+  real late_fraction;
+  real idle_fraction;
+  real upset_rate;  // per cycle
+  // Wide enough that no region gets more hits than it can deliver within 1 us.
+  real cluster_spread_col = 32.0;
+  real cluster_spread_row = 16.0;
+  hot_pixel_t hot[$];
+  int cluster_requests[$];  // size, col, row in triples
+
+  // PIXELS AND PORTS
+  pixel_hit_t pool[NumRegions][$];
+  directed_hit_t directed[NumRegions][$];
+  pixel_hit_t shown[NumRegions];
+  bit shown_directed[NumRegions];
+  longint shown_at[NumRegions];
+  bit presenting[NumRegions];
+  logic [NumRows-1:0] latch[NumRegions][RegionCols];
+  logic [NumRows-1:0] golden[NumRegions][RegionCols];
+  logic [NumRows-1:0] golden_before[NumRegions][RegionCols];
+  longint golden_changed[NumRegions][RegionCols];
+  logic [NumRows-1:0] shadow[NumRegions];
+  longint col_or_until[NumCols];
+
+  // CHAIN CHECK STATE
+  bit in_step[NumRegions];
+  int step_col[NumRegions];
+  int shifts[NumRegions];
+  upset_t upsets[$];
+
+  // STATISTICS
+  longint generated;
+  longint suppressed;
+  longint delivered;
+  longint delayed_late;
+  longint upsets_injected;
+  longint upsets_repaired;
+  longint repair_worst;
+  longint chain_updates;
+  longint directed_late;
+  longint readout_worst;
+  longint readout_slow;
+
+  initial begin
+    rng = new(1);
+    for (int r = 0; r < NumRegions; r++)
+    for (int c = 0; c < RegionCols; c++) begin
+      latch[r][c] = '0;
+      golden[r][c] = '0;
+      golden_before[r][c] = '0;
+    end
+  end
+
+  // SETTINGS
+  function automatic void seed(longint value);
+    rng = new(value);
+  endfunction
+
+  function automatic void set_traffic(real hits_per_second, int skew_cycles, real late, real idle);
+    background_rate = hits_per_second / CyclesPerSecond;
+    skew_max = skew_cycles;
+    late_fraction = late;
+    idle_fraction = idle;
+  endfunction
+
+  function automatic void set_upsets(real per_second);
+    upset_rate = per_second / CyclesPerSecond;
+  endfunction
+
+  function automatic void add_hot_pixel(int col, int row, real hits_per_second);
+    hot_pixel_t pixel;
+    pixel.col  = col;
+    pixel.row  = row;
+    pixel.rate = hits_per_second / CyclesPerSecond;
+    hot.push_back(pixel);
+  endfunction
+
+  function automatic void quiet();
+    background_rate = 0.0;
+    upset_rate = 0.0;
+    hot.delete();
+  endfunction
+
+  function automatic void cluster(int size, int col, int row);
+    cluster_requests.push_back(size);
+    cluster_requests.push_back(col);
+    cluster_requests.push_back(row);
+  endfunction
+
+  // A directed hit is shown from cycle at. An exact one must also transfer then, and the test keeps
+  // its port free for it.
+  function automatic void inject(int col, int row, int stamp, int tot, longint at,
+                                 bit exact = 1'b1);
+    directed_hit_t item;
+    int region = col / RegionCols;
+    item.hit.col = col % RegionCols;
+    item.hit.row = row;
+    item.hit.stamp = int'(gray_encode(BinW'(stamp)));
+    item.hit.tot = tot;
+    item.hit.eligible = at;
+    item.hit.fired = at;
+    item.hit.held_back = 1'b0;
+    item.at = at;
+    item.exact = exact;
+    directed[region].push_back(item);
+  endfunction
+
+  function automatic void set_golden(int col, int row, bit value);
+    golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
+    golden_changed[col/RegionCols][col%RegionCols] = cycle;
+    golden[col/RegionCols][col%RegionCols][row] = value;
+  endfunction
+
+  function automatic void clear_golden();
+    for (int r = 0; r < NumRegions; r++)
+    for (int c = 0; c < RegionCols; c++) begin
+      golden_before[r][c] = golden[r][c];
+      golden_changed[r][c] = cycle;
+      golden[r][c] = '0;
+    end
+  endfunction
+
+  function automatic void upset(int col, int row);
+    upset_t item;
+    item.region = col / RegionCols;
+    item.col = col % RegionCols;
+    item.row = row;
+    item.cycle = cycle;
+    latch[item.region][item.col][row] = ~latch[item.region][item.col][row];
+    upsets.push_back(item);
+    upsets_injected++;
+  endfunction
+
+  function automatic int waiting();
+    int count = 0;
+    for (int r = 0; r < NumRegions; r++)
+    count += pool[r].size() + directed[r].size() + int'(presenting[r]);
+    return count + cluster_requests.size();
+  endfunction
+
+  function automatic bit latch_masked(int col, int row);
+    return latch[col/RegionCols][col%RegionCols][row];
+  endfunction
+
+  // HIT GENERATION
+  function automatic void fire(int col, int row, int stamp, longint when, bit allow_late);
+    pixel_hit_t item;
+    int region = col / RegionCols;
+    int width;
+    generated++;
+    if (latch[region][col%RegionCols][row]) begin
+      suppressed++;
+      return;
+    end
+    item.col = col % RegionCols;
+    item.row = row;
+    item.stamp = stamp;
+    item.tot = rng.below(64);
+    item.eligible = when + 1 + item.tot / 8 + rng.below(skew_max + 1);
+    item.fired = when;
+    item.held_back = 1'b0;
+    if (allow_late && late_fraction > 0.0 && rng.chance(late_fraction)) begin
+      item.eligible += longint'(rng.range(51, 140)) * BinCycles;
+      item.held_back = 1'b1;
+      delayed_late++;
+    end
+    pool[region].push_back(item);
+    width = 3 + item.tot / 8;
+    if (col_or_until[col] < when + width) col_or_until[col] = when + width;
+  endfunction
+
+  function automatic void make_cluster(int size, int center_col, int center_row);
+    bit taken[int];
+    int tries = 0;
+    while (taken.size() < size && tries < 20 * size) begin
+      int col = center_col + int'($floor(cluster_spread_col * rng.gaussian() + 0.5));
+      int row = center_row + int'($floor(cluster_spread_row * rng.gaussian() + 0.5));
+      tries++;
+      if (col < 0 || col >= NumCols || row < 0 || row >= NumRows || taken.exists(
+              col * NumRows + row
+          ))
+        continue;
+      taken[col*NumRows+row] = 1'b1;
+      fire(col, row, int'(gray_last), cycle + rng.below(BinCycles - bin_phase), 1'b1);
+    end
+  endfunction
+
+  function automatic int pick(int region);
+    int best = -1;
+    foreach (pool[region][i])
+    if (pool[region][i].eligible <= cycle &&
+          (best < 0 || pool[region][i].row < pool[region][best].row ||
+           (pool[region][i].row == pool[region][best].row && pool[region][i].col < pool[region][best].col)))
+      best = i;
+    return best;
+  endfunction
+
+  // CLOCKED BEHAVIOUR
+  always @(posedge clk_i) begin
+    cycle++;
+    if (bin_gray_i != gray_last) bin_phase = 0;
+    else if (bin_phase < BinCycles - 1) bin_phase++;
+    gray_last = bin_gray_i;
+
+    // background, hot pixels, clusters
+    if (background_rate > 0.0) begin
+      automatic int count = rng.poisson(background_rate);
+      repeat (count)
+      fire(rng.below(NumCols), rng.below(NumRows), int'(bin_gray_i), cycle - 1, 1'b1);
+    end
+    foreach (hot[i])
+    if (rng.chance(hot[i].rate)) fire(hot[i].col, hot[i].row, int'(bin_gray_i), cycle - 1, 1'b1);
+    while (cluster_requests.size() >= 3) begin
+      automatic int size = cluster_requests.pop_front();
+      automatic int col = cluster_requests.pop_front();
+      automatic int row = cluster_requests.pop_front();
+      make_cluster(size, col, row);
+    end
+
+    // region ports
+    for (int r = 0; r < NumRegions; r++) begin
+      if (presenting[r] && hit_ready_i[r]) begin
+        presenting[r] = 1'b0;
+        delivered++;
+        if (!shown_directed[r] && !shown[r].held_back) begin
+          if (cycle - 1 - shown[r].fired > readout_worst)
+            readout_worst = cycle - 1 - shown[r].fired;
+          if (cycle - 1 - shown[r].fired > ReadoutLimit) readout_slow++;
+        end
+        if (shown_directed[r] && shown_at[r] != cycle - 1) begin
+          directed_late++;
+          fail("matrix", cycle - 1, $sformatf(
+               "directed hit of region %0d sent %0d cycles late", r, cycle - 1 - shown_at[r]));
+        end
+      end
+      if (!presenting[r]) begin
+        if (directed[r].size() > 0 && directed[r][0].at <= cycle) begin
+          automatic directed_hit_t item = directed[r].pop_front();
+          shown[r] = item.hit;
+          shown_directed[r] = item.exact;
+          shown_at[r] = item.at;
+          presenting[r] = 1'b1;
+        end else if (!rng.chance(idle_fraction)) begin
+          automatic int best = pick(r);
+          if (best >= 0) begin
+            shown[r] = pool[r][best];
+            pool[r].delete(best);
+            shown_directed[r] = 1'b0;
+            presenting[r] = 1'b1;
+          end
+        end
+      end
+      hit_valid_o[r] <= presenting[r];
+      hit_o[r] <= '{
+          col: ColW'(shown[r].col),
+          row: RowW'(shown[r].row),
+          bin_gray: BinW'(shown[r].stamp),
+          tot: TotW'(shown[r].tot)
+      };
+    end
+
+    // column fast-OR lines
+    for (int c = 0; c < NumCols; c++) col_or_o[c] <= cycle < col_or_until[c];
+
+    // configuration chains
+    for (int r = 0; r < NumRegions && cycle > 2; r++) begin
+      automatic int col = int'(cfg_col_i[r]);
+      automatic int strobes = int'(cfg_capture_i[r]) + int'(cfg_shift_i[r]) + int'(cfg_update_i[r]);
+      if (in_reset_i) begin
+        in_step[r] = 1'b0;
+        if (strobes != 0)
+          fail("chain", cycle - 1, $sformatf("region %0d chain strobe in reset", r));
+        continue;
+      end
+      if (strobes > 1)
+        fail("chain", cycle - 1, $sformatf("region %0d has %0d chain strobes at once", r, strobes));
+      if (in_step[r] && shifts[r] < ChainShifts && col != step_col[r])
+        fail("chain", cycle - 1, $sformatf("region %0d column select moved during a step", r));
+      if (cfg_capture_i[r]) begin
+        shadow[r] <= latch[r][col];
+        in_step[r]  = 1'b1;
+        step_col[r] = col;
+        shifts[r]   = 0;
+      end else if (cfg_shift_i[r]) begin
+        shadow[r] <= {cfg_data_i[r], shadow[r][NumRows-1:ChainW]};
+        if (!in_step[r])
+          fail("chain", cycle - 1, $sformatf("region %0d shifts without a capture", r));
+        shifts[r]++;
+      end else if (cfg_update_i[r]) begin
+        chain_updates++;
+        if (!in_step[r] || shifts[r] != ChainShifts || col != step_col[r])
+          fail("chain", cycle - 1, $sformatf("region %0d update after %0d shifts", r, shifts[r]));
+        // A step that began before a host write to its column still carries the old golden value.
+        if (shadow[r] != golden[r][col] &&
+            !(shadow[r] == golden_before[r][col] && cycle - golden_changed[r][col] < StepLimit))
+          fail("chain", cycle - 1, $sformatf(
+               "region %0d column %0d loaded with a value that is not golden", r, col));
+        latch[r][col] = shadow[r];
+        in_step[r] = 1'b0;
+      end
+    end
+
+    // latch upsets and their repair
+    if (upset_rate > 0.0 && active_i && rng.chance(upset_rate))
+      upset(rng.below(NumCols), rng.below(NumRows));
+    if (!active_i) upsets.delete();
+    for (int i = 0; i < upsets.size(); i++) begin
+      automatic upset_t item = upsets[i];
+      if (latch[item.region][item.col][item.row] == golden[item.region][item.col][item.row]) begin
+        upsets_repaired++;
+        if (cycle - item.cycle > repair_worst) repair_worst = cycle - item.cycle;
+        upsets.delete(i);
+        i--;
+      end else if (cycle - item.cycle > RepairLimit) begin
+        fail("chain", cycle, $sformatf(
+             "latch upset of column %0d row %0d not repaired within 8 us",
+             item.region * RegionCols + item.col,
+             item.row
+             ));
+        upsets.delete(i);
+        i--;
+      end
+    end
+  end
+
+  for (genvar r = 0; r < NumRegions; r++) begin : gen_chain_data
+    assign cfg_data_o[r] = shadow[r][ChainW-1:0];
+  end
+
+  function automatic void report();
+    $display(
+        "  matrix: %0d hits fired, %0d suppressed by latches, %0d delivered, %0d held back past the late limit",
+        generated, suppressed, delivered, delayed_late);
+    $display("  readout: worst delay %0d cycles, %0d hits later than 1 us without being held back",
+             readout_worst, readout_slow);
+    $display("  latches: %0d upsets injected, %0d repaired (worst %0d cycles), %0d chain updates",
+             upsets_injected, upsets_repaired, repair_worst, chain_updates);
+  endfunction
+
+endmodule

@@ -1,0 +1,958 @@
+// Top-level testbench: chip, matrix, layers, link and host models, reference model and tests.
+module tb_top;
+  import plt_pkg::*;
+  import plt_reg_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam real CyclesPerSecond = 400.0e6;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  // The default time unit is 1 ps, so this is the 2.5 ns clock.
+  always #1250 clk = ~clk;
+
+  // CHIP PORTS
+  logic      [NumRegions-1:0]             hit_valid;
+  logic      [NumRegions-1:0]             hit_ready;
+  port_hit_t [NumRegions-1:0]             hit;
+  logic      [      BinW-1:0]             bin_gray;
+  logic      [   NumCols-1:0]             col_or;
+  logic      [NumRegions-1:0][  ColW-1:0] cfg_col;
+  logic      [NumRegions-1:0]             cfg_capture;
+  logic      [NumRegions-1:0]             cfg_shift;
+  logic      [NumRegions-1:0]             cfg_update;
+  logic      [NumRegions-1:0][ChainW-1:0] cfg_to_matrix;
+  logic      [NumRegions-1:0][ChainW-1:0] cfg_from_matrix;
+  logic                                   fast_or;
+  logic      [ NumLayers-1:0]             layer_or;
+  logic                                   accept_in = 1'b0;
+  logic                                   accept_out;
+  logic                                   busy;
+  logic                                   ext_busy = 1'b0;
+  logic                                   sync_in = 1'b0;
+  logic      [           7:0]             chip_id = 8'h00;
+  logic      [     WordW-1:0]             link_data;
+  logic                                   link_valid;
+  logic                                   link_ready;
+  logic      [  ApbAddrW-1:0]             paddr;
+  logic                                   psel;
+  logic                                   penable;
+  logic                                   pwrite;
+  logic      [  ApbDataW-1:0]             pwdata;
+  logic      [           3:0]             pstrb;
+  logic      [           2:0]             pprot;
+  logic      [  ApbDataW-1:0]             prdata;
+  logic                                   pready;
+  logic                                   pslverr;
+  logic                                   irq;
+  logic                                   ports_open;
+
+  plt_top u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .hit_valid_i  (hit_valid),
+      .hit_ready_o  (hit_ready),
+      .hit_i        (hit),
+      .bin_gray_o   (bin_gray),
+      .col_or_i     (col_or),
+      .cfg_col_o    (cfg_col),
+      .cfg_capture_o(cfg_capture),
+      .cfg_shift_o  (cfg_shift),
+      .cfg_update_o (cfg_update),
+      .cfg_data_o   (cfg_to_matrix),
+      .cfg_data_i   (cfg_from_matrix),
+      .fast_or_o    (fast_or),
+      .layer_or_i   (layer_or),
+      .accept_i     (accept_in),
+      .accept_o     (accept_out),
+      .busy_o       (busy),
+      .ext_busy_i   (ext_busy),
+      .sync_i       (sync_in),
+      .chip_id_i    (chip_id),
+      .link_data_o  (link_data),
+      .link_valid_o (link_valid),
+      .link_ready_i (link_ready),
+      .paddr_i      (paddr),
+      .psel_i       (psel),
+      .penable_i    (penable),
+      .pwrite_i     (pwrite),
+      .pwdata_i     (pwdata),
+      .pstrb_i      (pstrb),
+      .pprot_i      (pprot),
+      .prdata_o     (prdata),
+      .pready_o     (pready),
+      .pslverr_o    (pslverr),
+      .irq_o        (irq)
+  );
+
+  // MODELS AROUND THE CHIP
+  tb_matrix u_matrix (
+      .clk_i        (clk),
+      .in_reset_i   (!rst_n),
+      .active_i     (ports_open),
+      .bin_gray_i   (bin_gray),
+      .hit_ready_i  (hit_ready),
+      .hit_valid_o  (hit_valid),
+      .hit_o        (hit),
+      .col_or_o     (col_or),
+      .cfg_col_i    (cfg_col),
+      .cfg_capture_i(cfg_capture),
+      .cfg_shift_i  (cfg_shift),
+      .cfg_update_i (cfg_update),
+      .cfg_data_i   (cfg_to_matrix),
+      .cfg_data_o   (cfg_from_matrix)
+  );
+
+  tb_layers u_layers (
+      .clk_i     (clk),
+      .layer_or_o(layer_or)
+  );
+
+  tb_serdes u_serdes (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .link_data_i (link_data),
+      .link_valid_i(link_valid),
+      .link_ready_o(link_ready)
+  );
+
+  tb_apb u_apb (
+      .clk_i    (clk),
+      .paddr_o  (paddr),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .prdata_i (prdata),
+      .pready_i (pready),
+      .pslverr_i(pslverr)
+  );
+
+  // TEST STATE
+  tb_model model;
+  tb_random rng;
+  string test_name;
+  int seed;
+  longint cycle_limit;
+  longint accept_plan[$];
+  int accept_hold;
+  int accept_gap;
+  longint region_free[NumRegions];
+  bit busy_seen;
+  int expected_vetoes = -1;  // checked against the veto counter when set
+
+  // MONITOR
+  always @(posedge clk) begin
+    if (model != null) begin
+      sample_t s;
+      s.reset = !rst_n;
+      s.valid = hit_valid;
+      s.ready = hit_ready;
+      for (int r = 0; r < NumRegions; r++) s.hit[r] = hit[r];
+      s.bin_gray = bin_gray;
+      s.accept_in = accept_in;
+      s.accept_out = accept_out;
+      s.sync = sync_in;
+      s.busy = busy;
+      s.fast_or = fast_or;
+      s.any_col_or = |col_or;
+      s.link_valid = link_valid;
+      s.link_ready = link_ready;
+      s.link_data = link_data;
+      model.cycle(s);
+      ports_open <= model.ports_open && !model.in_reset;
+      busy_seen |= busy;
+    end
+  end
+
+  // WATCHDOG
+  always @(posedge clk) begin
+    if (model != null && model.now >= cycle_limit) begin
+      model.report(test_name);
+      $fatal(1, "FAIL %s: watchdog after %0d cycles, %0d events without frame", test_name,
+             model.now, model.pending.size());
+    end
+  end
+
+  // ACCEPT SCHEDULER
+  // Accepts are driven on the falling edge, high for 2 cycles and low for at least 3.
+  always @(negedge clk) begin
+    if (accept_hold > 0) begin
+      accept_hold--;
+      if (accept_hold == 0) begin
+        accept_in  = 1'b0;
+        accept_gap = 2;
+      end
+    end else if (accept_gap > 0) begin
+      accept_gap--;
+    end else if (accept_plan.size() > 0 && accept_plan[0] <= model.now + 1) begin
+      void'(accept_plan.pop_front());
+      accept_in   = 1'b1;
+      accept_hold = 2;
+    end
+  end
+
+  // STIMULUS HELPERS
+  function automatic longint current();
+    return model.now + 1;
+  endfunction
+
+  task automatic cycles(longint count);
+    repeat (count) @(negedge clk);
+  endtask
+
+  task automatic until_cycle(longint target);
+    while (current() < target) @(negedge clk);
+  endtask
+
+  task automatic until_bin(longint target_abs);
+    while (model.abs_bin < target_abs) @(negedge clk);
+  endtask
+
+  function automatic void plan_accept(longint at);
+    int index = 0;
+    while (index < accept_plan.size() && accept_plan[index] <= at) index++;
+    accept_plan.insert(index, at);
+  endfunction
+
+  // Accept in a given bin and phase, so E is that bin minus L.
+  function automatic void plan_accept_in_bin(longint accept_abs, int phase);
+    plan_accept(model.cycle_of(accept_abs, phase));
+  endfunction
+
+  // Directed hit of bin stamp_abs, transferred in cycle at unless its region is still busy.
+  function automatic longint send(int col, int row, longint stamp_abs, int tot, longint at,
+                                  bit exact = 1'b1);
+    int region = col / RegionCols;
+    if (at < region_free[region]) at = region_free[region];
+    u_matrix.inject(col, row, int'(stamp_abs & 8'hFF), tot, at, exact);
+    region_free[region] = at + 2;
+    return at;
+  endfunction
+
+  task automatic apb_write(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+    bit error;
+    u_apb.write(addr, data, error);
+    if (error) fail("host", model.now, $sformatf("write to %03x answered with pslverr", addr));
+  endtask
+
+  task automatic apb_read(logic [ApbAddrW-1:0] addr, output logic [ApbDataW-1:0] data);
+    bit error;
+    u_apb.read(addr, data, error);
+    if (error) fail("host", model.now, $sformatf("read of %03x answered with pslverr", addr));
+  endtask
+
+  // Programs L, W and the late limit, away from any accept.
+  task automatic set_trigger(int latency, int window, int late_limit);
+    trigger_reg_t value = '0;
+    logic [ApbDataW-1:0] readback;
+    value.latency = 7'(latency);
+    value.window = 4'(window);
+    value.late_limit = 7'(late_limit);
+    while (accept_plan.size() > 0 && accept_plan[0] < current() + 16) @(negedge clk);
+    while (accept_hold > 0 || accept_gap > 0 || current() - model.last_accept_cycle < 16)
+      @(negedge clk);
+    apb_write(TriggerAddr, value);
+    model.set_trigger(latency, window, late_limit);
+    apb_read(TriggerAddr, readback);
+    if (readback != value)
+      fail("host", model.now, $sformatf(
+           "trigger register reads %08x after writing %08x", readback, value));
+  endtask
+
+  task automatic reset_chip(int length);
+    rst_n = 1'b0;
+    cycles(length);
+    rst_n = 1'b1;
+    u_matrix.clear_golden();
+    foreach (region_free[r]) region_free[r] = 0;
+  endtask
+
+  task automatic wait_open();
+    while (!model.ports_open) @(negedge clk);
+  endtask
+
+  // Waits until the window of an accept from now on lies after the quarantine.
+  task automatic wait_live();
+    wait_open();
+    until_bin(model.base_high + model.quarantine + model.latency + model.window + 2);
+  endtask
+
+  task automatic sync_pulse();
+    sync_in = 1'b1;
+    cycles(3);
+    sync_in = 1'b0;
+    cycles(3);
+  endtask
+
+  // Compares the chip's counters with the model after a drain. Where the model leaves an outcome open,
+  // a range is accepted.
+  task automatic check_counters();
+    logic [ApbDataW-1:0] value[NumCounters];
+    longint open_hits = model.counted[FateCandidate] - model.counted_must;
+    longint sum;
+    for (int i = 0; i < NumCounters; i++) apb_read(CntHitStoredAddr + 12'(4 * i), value[i]);
+    sum = longint'(value[CntHitStored]) + value[CntHitOverflow] + value[CntHitLate] + value[CntHitMasked];
+    if (value[CntHitStored] < model.counted_must || value[CntHitStored] > model.counted[FateCandidate])
+      fail("counters", model.now, $sformatf(
+           "stored hits %0d, model %0d to %0d",
+           value[CntHitStored],
+           model.counted_must,
+           model.counted[FateCandidate]
+           ));
+    if (value[CntHitOverflow] < model.counted[FateOverflow] ||
+        value[CntHitOverflow] > model.counted[FateOverflow] + open_hits)
+      fail("counters", model.now, $sformatf(
+           "overflow drops %0d, model %0d to %0d",
+           value[CntHitOverflow],
+           model.counted[FateOverflow],
+           model.counted[FateOverflow] + open_hits
+           ));
+    if (value[CntHitLate] < model.counted[FateLate] + model.counted[FateBeyond] ||
+        value[CntHitLate] > model.counted[FateLate] + model.counted[FateBeyond] + open_hits)
+      fail("counters", model.now, $sformatf(
+           "late hits %0d, model %0d to %0d",
+           value[CntHitLate],
+           model.counted[FateLate] + model.counted[FateBeyond],
+           model.counted[FateLate] + model.counted[FateBeyond] + open_hits
+           ));
+    if (value[CntHitMasked] < model.counted[FateMasked] ||
+        value[CntHitMasked] > model.counted[FateMasked] + model.counted_maybe_masked || sum != model.counted_transfers)
+      fail("counters", model.now, $sformatf(
+           "masked hits %0d (model %0d), all hits %0d (model %0d)",
+           value[CntHitMasked],
+           model.counted[FateMasked],
+           sum,
+           model.counted_transfers
+           ));
+    if (value[CntAccept] != model.counted_accepts || value[CntFrame] != model.counted_frames ||
+        value[CntSkipped] != model.counted_skipped)
+      fail("counters", model.now, $sformatf(
+           "accepts %0d, frames %0d, skipped %0d; model %0d, %0d, %0d",
+           value[CntAccept],
+           value[CntFrame],
+           value[CntSkipped],
+           model.counted_accepts,
+           model.counted_frames,
+           model.counted_skipped
+           ));
+    if (expected_vetoes >= 0 && value[CntVeto] != expected_vetoes)
+      fail("counters", model.now, $sformatf(
+           "%0d vetoed coincidences counted, %0d expected", value[CntVeto], expected_vetoes));
+    if (value[CntEccUncorrectable] != 0 || value[CntTmr] != 0)
+      fail("counters", model.now, $sformatf(
+           "%0d uncorrectable ECC errors and %0d TMR corrections without upsets",
+           value[CntEccUncorrectable],
+           value[CntTmr]
+           ));
+    $display(
+        "  counters: stored %0d, overflow %0d, late %0d, masked %0d, accepts %0d, frames %0d, skipped %0d",
+        value[CntHitStored], value[CntHitOverflow], value[CntHitLate], value[CntHitMasked],
+        value[CntAccept], value[CntFrame], value[CntSkipped]);
+  endtask
+
+  // Stops new traffic and waits until every accept has its frame and the link is idle.
+  task automatic drain();
+    longint quiet_from;
+    u_matrix.quiet();
+    while (accept_plan.size() > 0 || accept_hold > 0) @(negedge clk);
+    while (u_matrix.waiting() > 0) @(negedge clk);
+    cycles(BinCycles * (Horizon + 8));
+    while (!model.idle()) @(negedge clk);
+    quiet_from = model.link_words;
+    cycles(1000);
+    if (model.link_words != quiet_from)
+      fail("link", model.now, $sformatf(
+           "%0d link words after every frame was out", model.link_words - quiet_from));
+    check_counters();
+  endtask
+
+  // TRAFFIC
+  // Poisson triggers and clusters. A share of the triggers comes from the clusters.
+  task automatic traffic(longint length, real trigger_rate, real cluster_rate, int cluster_size,
+                         real correlated);
+    longint stop = current() + length;
+    real trigger_per_cycle = trigger_rate / CyclesPerSecond;
+    real cluster_per_cycle = cluster_rate / CyclesPerSecond;
+    while (current() < stop) begin
+      @(negedge clk);
+      if (rng.chance(trigger_per_cycle * (1.0 - correlated))) plan_accept(current() + 1);
+      if (rng.chance(cluster_per_cycle)) begin
+        longint cluster_abs;
+        int cluster_phase;
+        model.predict(current() + 1, cluster_abs, cluster_phase);
+        u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
+        // half of the cluster triggers put the cluster in the oldest window bin, the rest anywhere
+        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0)))
+          plan_accept_in_bin(cluster_abs + (rng.chance(0.5) ? model.window - 1 : rng.below(
+                             model.window)) + model.latency, rng.below(BinCycles));
+      end
+    end
+  endtask
+
+  // TESTS
+  task automatic test_smoke();
+    longint base;
+    longint at;
+    u_serdes.set_ready(100, 8);
+    wait_live();
+    base = model.abs_bin + 4;
+    at   = model.cycle_of(base + 3, 0);
+    for (int i = 0; i < 12; i++)
+      void'(send(rng.below(NumCols), rng.below(NumRows), base + i % 4, rng.below(64), at + 3 * i));
+    plan_accept_in_bin(base + 3 + model.latency, 2);
+    drain();
+    if (model.frames != 1 || model.frame_hits != 12)
+      fail("test", model.now, $sformatf(
+           "expected one frame of 12 hits, got %0d frames with %0d hits",
+           model.frames,
+           model.frame_hits
+           ));
+  endtask
+
+  task automatic test_random_traffic();
+    u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.2);
+    u_matrix.set_upsets(2.0e4);
+    u_matrix.add_hot_pixel(17, 200, 2.0e5);
+    u_matrix.add_hot_pixel(140, 3, 2.0e5);
+    u_layers.set_noise(2.0e5);
+    u_serdes.set_ready(50, 8);
+    wait_live();
+    for (int part = 0; part < 4; part++) begin
+      traffic(40000, 4.0e4, 1.0e4, 200, 0.25);
+      u_serdes.stall(rng.range(200, 2000));
+    end
+    drain();
+  endtask
+
+  // Windows whose bins run across the Gray wrap from 255 to 0.
+  task automatic test_gray_wrap();
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(80, 4);
+    wait_live();
+    for (int turn = 0; turn < 3; turn++) begin
+      longint wrap_abs = model.abs_bin + ((256 - model.bin) & 8'hFF) + 256 * (turn == 0 && model.bin > 200);
+      longint end_abs = wrap_abs + turn;  // E at bin 0, 1 or 2
+      until_bin(wrap_abs - 3);
+      for (int k = 0; k < model.window; k++)
+      for (int i = 0; i < 6; i++)
+      void'(send(
+          rng.below(
+              NumCols
+          ),
+          rng.below(
+              NumRows
+          ),
+          end_abs - k,
+          rng.below(
+              64
+          ),
+          model.cycle_of(
+              end_abs - k + 2, 0
+          ) + 4 * i,
+          1'b0
+      ));
+      until_bin(end_abs - 3);
+      u_matrix.cluster(80, 128, 128);
+      plan_accept_in_bin(end_abs + model.latency, turn);
+      plan_accept_in_bin(end_abs + 1 + model.latency, 7);
+      until_bin(end_abs + model.latency + 20);
+    end
+    drain();
+  endtask
+
+  // Accepts in the cycles around the tick at which a window bin of the previous event expires.
+  task automatic test_accept_expiry();
+    u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 2);
+    wait_open();
+    set_trigger(100, 8, 50);
+    wait_live();
+    for (int offset = -4; offset <= 4; offset++) begin
+      longint oldest;
+      int unused_phase;
+      model.predict(current() + 1, oldest, unused_phase);
+      u_matrix.cluster(200, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(oldest + 7 + model.latency, 3);
+      // the oldest bin leaves the horizon at the tick into oldest + 128, the accept reaches the queue
+      // about 3 cycles after accept_i is sampled
+      plan_accept(model.cycle_of(oldest + Horizon, 0) + offset - 3);
+      until_bin(oldest + Horizon + 30);
+    end
+    drain();
+    // At most eight bins need a hold at any time and the derandomizer never fills, so nothing may be
+    // truncated here.
+    if (model.truncated_bins != 0)
+      fail("test", model.now, $sformatf(
+           "%0d window bins truncated with hold entries free", model.truncated_bins));
+  endtask
+
+  task automatic test_overlap();
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.1);
+    u_serdes.set_ready(90, 8);
+    wait_live();
+    for (int spacing = 1; spacing <= 4; spacing++) begin
+      longint end_abs = model.abs_bin + 3;
+      u_matrix.cluster(150, rng.range(30, 225), rng.range(30, 225));
+      until_bin(end_abs - 1);
+      u_matrix.cluster(150, rng.range(30, 225), rng.range(30, 225));
+      plan_accept_in_bin(end_abs + model.latency, 1);
+      plan_accept_in_bin(end_abs + spacing + model.latency, 5);
+      if (spacing == 2) plan_accept_in_bin(end_abs + spacing + model.latency, 7);
+      until_bin(end_abs + model.latency + 40);
+    end
+    drain();
+  endtask
+
+  // The link stops while big frames arrive, so the derandomizer fills with triggers queued.
+  task automatic test_derand_full();
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 8);
+    wait_open();
+    set_trigger(50, 8, 50);
+    wait_live();
+    u_serdes.stall(60000);
+    for (int i = 0; i < 14; i++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
+      cycles(BinCycles * rng.range(12, 30));
+    end
+    for (int i = 0; i < 10; i++) begin
+      plan_accept(current() + 1);
+      cycles(BinCycles * 4);
+    end
+    until_cycle(current() + 30000);
+    if (!busy_seen) fail("test", model.now, "busy_o never rose with the derandomizer full");
+    drain();
+    if (busy) fail("test", model.now, "busy_o still high after the link drained");
+  endtask
+
+  // Queue full, then the skip records full, with accepts during and after.
+  task automatic test_skip_order();
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    set_trigger(60, 4, 50);
+    wait_live();
+    for (int i = 0; i < 36; i++) plan_accept(current() + 2 + 5 * i);
+    until_bin(model.abs_bin + 20);
+    for (int i = 0; i < 60; i++) begin
+      plan_accept(current() + 1);
+      cycles(BinCycles * rng.range(1, 3));
+    end
+    drain();
+    if (model.skipped_frames < 17 || model.unknown_frames < 1)
+      fail("test", model.now, $sformatf(
+           "only %0d skipped frames, %0d with window unknown",
+           model.skipped_frames,
+           model.unknown_frames
+           ));
+  endtask
+
+  // Clusters in many window bins at L = 100, W = 8 use up the hold entries.
+  task automatic test_hold_exhaust();
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    set_trigger(100, 8, 50);
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      longint first_abs = model.abs_bin + 2;
+      for (int i = 0; i < 12; i++) begin
+        until_bin(first_abs + i);
+        u_matrix.cluster(120, rng.range(20, 235), rng.range(20, 235));
+      end
+      for (int i = 0; i < 6; i++)
+      plan_accept_in_bin(first_abs + 7 + 2 * i + model.latency, rng.below(BinCycles));
+      until_bin(first_abs + model.latency + 200);
+    end
+    drain();
+    if (model.held_peak < HoldDepth)
+      fail("test", model.now, $sformatf(
+           "hold candidates peaked at %0d, the stimulus missed exhaustion", model.held_peak));
+  endtask
+
+  // The link stops for far longer than 256 bins with events queued behind a full derandomizer.
+  task automatic test_link_stall();
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 8);
+    wait_live();
+    u_serdes.stall(40000);
+    for (int i = 0; i < 12; i++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(cluster_abs + rng.below(model.window) + model.latency, rng.below(BinCycles
+                         ));
+      cycles(BinCycles * rng.range(20, 60));
+    end
+    for (int i = 0; i < 8; i++) begin
+      plan_accept(current() + 1);
+      cycles(BinCycles * rng.range(100, 400));
+    end
+    drain();
+  endtask
+
+  // Sync with events pending, hits stamped before the sync, and windows in the quarantine.
+  task automatic test_sync_traffic();
+    longint sync_abs;
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(70, 8);
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      longint old_abs;
+      int unused_phase;
+      traffic(20000, 5.0e4, 1.0e4, 150, 0.5);
+      accept_plan.delete();
+      model.predict(current() + 1, old_abs, unused_phase);
+      u_matrix.cluster(200, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(old_abs + 2 + model.latency, 0);
+      until_bin(old_abs + 2 + model.latency + 10 + 5 * round);
+
+      // hits stamped in the old time base and delivered after the sync
+      for (int i = 0; i < NumRegions; i++) begin
+        void'(send(i * RegionCols + 5, 7 * i, model.abs_bin - 2, 9, current() + 40 + 2 * i));
+        void'(send(i * RegionCols + 6, 7 * i, model.abs_bin - 1, 9, current() + 90 + 2 * i));
+      end
+      while (accept_hold > 0 || accept_gap > 0 || current() - model.last_accept_cycle < 12)
+      @(negedge clk);
+      sync_pulse();
+      sync_abs = model.abs_bin;
+
+      // windows before the sync, inside the quarantine, and just after it
+      plan_accept_in_bin(sync_abs + 30, 4);
+      plan_accept_in_bin(sync_abs + model.late_limit + model.latency - 2, 4);
+      plan_accept_in_bin(sync_abs + model.late_limit + model.latency + 8, 4);
+      until_bin(sync_abs + 200);
+    end
+    drain();
+  endtask
+
+  // Reset in mid-traffic, with a hit and an APB read offered in the first cycle after the reset.
+  task automatic test_reset_traffic();
+    logic [ApbDataW-1:0] value;
+    bit error;
+    longint release_cycle;
+    u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.0);
+    u_serdes.set_ready(60, 8);
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      traffic(12000 + 4000 * round, 2.0e5, 5.0e4, 150, 0.5);
+      accept_plan.delete();
+      while (accept_hold > 0 || accept_gap > 0) @(negedge clk);
+      reset_chip(10 + 7 * round);
+      release_cycle = current();
+      for (int c = 0; c < NumCols; c += RegionCols)
+      u_matrix.inject(c + round, 3, int'(model.bin), 5, current(), 1'b0);
+      u_apb.read(TriggerAddr, value, error);
+      if (error || value != TriggerReset)
+        fail("host", model.now, $sformatf(
+             "first read after reset gives %08x, error %0d", value, error));
+      if (model.now - release_cycle < InitCycles)
+        fail("host", model.now, $sformatf(
+             "APB read answered %0d cycles after reset release, before the mask was initialized",
+             model.now - release_cycle
+             ));
+      wait_live();
+      cycles(2000);
+    end
+    traffic(12000, 2.0e5, 5.0e4, 150, 0.5);
+    drain();
+  endtask
+
+  // Hits whose list-write cycle falls just before or after the close and the expiry ticks.
+  task automatic test_late_ages();
+    u_serdes.set_ready(100, 2);
+    wait_open();
+    set_trigger(40, 1, 50);
+    wait_live();
+    for (int round = 0; round < 4; round++) begin
+      longint e = model.abs_bin + 4;
+      longint f;
+      longint g;
+      // list-write ages 49 to 51 around the close of the event that reads bin e
+      // Phase 3 at age 51 is a transfer in the last cycle of bin e + 50.
+      plan_accept_in_bin(e + model.latency, 3);
+      for (int age = 49; age <= 51; age++)
+      for (int phase = 0; phase < BinCycles; phase += (phase == 0) ? 3 : 4)
+      void'(send(
+          (age - 49) * 96 + phase * 3 + round,
+          10 + age + round,
+          e,
+          1 + phase,
+          model.cycle_of(
+              e + age, phase) - CapLatency
+      ));
+      // ages 126 to 128 at the list write, for bins f (late flag due) and g (beyond, no flag)
+      f = e + 2;
+      g = e + 3;
+      plan_accept_in_bin(f + model.latency, 0);
+      plan_accept_in_bin(g + model.latency, 6);
+      void'(send(40 + round, 50, f, 2, model.cycle_of(f + 127, BinCycles - 1) - CapLatency));
+      void'(send(200 + round, 60, g, 3, model.cycle_of(g + 128, 0) - CapLatency));
+      void'(send(72 + round, 70, f + 8, 4, model.cycle_of(f + 8 + 126, 3) - CapLatency));
+      plan_accept_in_bin(f + 8 + model.latency, 2);
+      until_bin(g + Horizon + 20);
+    end
+    drain();
+    if (model.fate_count[FateCandidate] != 24 || model.fate_count[FateLate] != 20 ||
+        model.fate_count[FateBeyond] != 4)
+      fail("test", model.now, "directed hits did not reach the intended ages");
+  endtask
+
+  // The late limit is raised after the event was read.
+  task automatic test_late_limit_change();
+    u_serdes.set_ready(100, 2);
+    wait_open();
+    for (int round = 0; round < 3; round++) begin
+      longint e;
+      set_trigger(30, 1, 25);
+      wait_live();
+      e = model.abs_bin + 2;
+      void'(send(33 + round, 44, e, 7, model.cycle_of(e + 3, 2)));
+      plan_accept_in_bin(e + 30, 4);
+      until_bin(e + 33);
+      set_trigger(30, 1, 100);
+      void'(send(90 + round, 45, e, 8, model.cycle_of(e + 40, 1) - CapLatency));
+      void'(send(170 + round, 46, e, 9, model.cycle_of(e + 60, 5) - CapLatency));
+      until_bin(e + Horizon + 20);
+    end
+    drain();
+  endtask
+
+  // Several hits of one bin per region arrive in falling column order.
+  task automatic test_reverse_columns();
+    u_serdes.set_ready(100, 4);
+    wait_live();
+    for (int round = 0; round < 4; round++) begin
+      longint end_abs = model.abs_bin + 4;
+      longint at = model.cycle_of(end_abs + 1, 0);
+      for (int k = 0; k < model.window; k++)
+      for (int r = 0; r < NumRegions; r++)
+      for (int i = 0; i < 5; i++) begin
+        int col = r * RegionCols + 31 - 6 * i - rng.below(2);
+        void'(send(col, 10 * i + k, end_abs - k, i, at));
+        if (i == 2) void'(send(col, 10 * i + k + 1, end_abs - k, i + 40, at));
+      end
+      plan_accept_in_bin(end_abs + model.latency, 0);
+      until_bin(end_abs + model.latency + 20);
+    end
+    drain();
+  endtask
+
+  // One region receives 256 hits in live bins, then more, which must be dropped with a truncated flag.
+  task automatic test_buffer_full();
+    longint first_abs;
+    longint last_abs;
+    int last_phase;
+    longint at;
+    u_serdes.set_ready(100, 4);
+    wait_live();
+    for (int round = 0; round < 2; round++) begin
+      int region = 3 + round;
+      first_abs = model.abs_bin + 1;
+      at = model.cycle_of(first_abs, 0);
+      for (int i = 0; i < BufDepth + 24; i++) begin
+        longint stamp_abs;
+        int unused_phase;
+        model.predict(at, stamp_abs, unused_phase);
+        at = send(region * RegionCols + i % RegionCols, i / RegionCols, stamp_abs, i % 64, at) + 2;
+      end
+      model.predict(at, last_abs, last_phase);
+      // windows over the first bins, the bins where the buffer fills up and the dropped hits
+      plan_accept_in_bin(first_abs + 3 + model.latency, 1);
+      plan_accept_in_bin(last_abs - 8 + model.latency, 1);
+      plan_accept_in_bin(last_abs - 4 + model.latency, 1);
+      plan_accept_in_bin(last_abs + model.latency, 1);
+      until_bin(last_abs + Horizon + 10);
+    end
+    drain();
+    if (model.fate_count[FateOverflow] < 40)
+      fail("test", model.now, $sformatf(
+           "only %0d hits met a full buffer", model.fate_count[FateOverflow]));
+  endtask
+
+  // A coincidence of the needed layers from a random first layer; returns the cycle of its accept_o.
+  function automatic longint coincidence(longint at, int latency, bit vetoed = 1'b0);
+    longint edge_cycle = u_layers.particle(rng.range(0, NumLayers - 4), 4, at, 3);
+    void'(send(
+        rng.below(
+            NumCols
+        ),
+        rng.below(
+            NumRows
+        ),
+        model.abs_bin + (edge_cycle - current()) / BinCycles + 1,
+        rng.below(
+            64
+        ),
+        edge_cycle + 2 * BinCycles,
+        1'b0
+    ));
+    if (!vetoed) model.expect_master(edge_cycle + BinCycles * latency, latency);
+    return edge_cycle + BinCycles * latency;
+  endfunction
+
+  // Master mode with accept_o exactly 8L cycles after the completing layer edge, and latency changes
+  // with a coincidence in flight.
+  task automatic test_master_latency();
+    int latencies[4] = '{25, 50, 100, 73};
+    longint accept_cycle;
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    apb_write(CtrlAddr, CtrlReset | 32'h1);
+    model.master = 1'b1;
+    wait_live();
+    expected_vetoes = 0;
+    foreach (latencies[i]) begin
+      set_trigger(latencies[i], 4, 50);
+      for (int j = 0; j < 3; j++) begin
+        accept_cycle = coincidence(current() + 20 + rng.below(BinCycles), latencies[i]);
+        until_cycle(accept_cycle + 40 + rng.below(BinCycles));
+      end
+    end
+
+    // a change from 50 to 25 and from 25 to 100 while a coincidence is in flight
+    set_trigger(50, 4, 50);
+    accept_cycle = coincidence(current() + 20, 50);
+    cycles(100);
+    set_trigger(25, 4, 50);
+    void'(coincidence(current() + 20, 25, 1'b1));
+    expected_vetoes++;
+    until_cycle(accept_cycle + 40);
+    accept_cycle = coincidence(current() + 20, 25);
+    cycles(60);
+    set_trigger(100, 4, 50);
+    void'(coincidence(current() + 20, 100, 1'b1));
+    expected_vetoes++;
+    until_cycle(accept_cycle + 40);
+    accept_cycle = coincidence(current() + 20, 100);
+    until_cycle(accept_cycle + 40);
+    drain();
+  endtask
+
+  // Writes one pixel's bit of the golden mask through MASK_SELECT and MASK_DATA.
+  task automatic mask_pixel(int col, int row, bit value);
+    mask_select_reg_t select = '0;
+    logic [ApbDataW-1:0] word;
+    select.region = 3'(col / RegionCols);
+    select.word   = 8'((col % RegionCols) * 8 + row / 32);
+    apb_write(MaskSelectAddr, select);
+    apb_read(MaskDataAddr, word);
+    word[row%32] = value;
+    apb_write(MaskDataAddr, word);
+    model.set_golden(col, row, value);
+    u_matrix.set_golden(col, row, value);
+    apb_read(MaskDataAddr, word);
+    if (word[row%32] != value)
+      fail("host", model.now, $sformatf(
+           "golden mask of column %0d row %0d reads %0d", col, row, word[row%32]));
+  endtask
+
+  // Hits of a pixel masked by the host, latch upsets that let them leak, and the column reload racing
+  // hits of other pixels of the same column.
+  task automatic test_mask_leak();
+    int col = 70;
+    u_matrix.set_traffic(2.0e6, 40, 0.0, 0.0);
+    u_matrix.add_hot_pixel(col, 37, 5.0e6);
+    u_matrix.add_hot_pixel(col, 38, 2.0e6);
+    u_matrix.add_hot_pixel(col, 200, 2.0e6);
+    u_matrix.add_hot_pixel(col + 1, 37, 2.0e6);
+    u_serdes.set_ready(100, 4);
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      for (int i = 0; i < 10; i++) plan_accept(current() + 150 + 400 * i);
+      cycles(1000);
+      mask_pixel(col, 37, 1'b1);
+      mask_pixel(col, 201 + round, 1'b1);
+      cycles(1500);
+      for (int i = 0; i < 4; i++) begin
+        if (u_matrix.latch_masked(col, 37)) u_matrix.upset(col, 37);
+        cycles(400);
+      end
+      mask_pixel(col, 37, 1'b0);
+      cycles(1500);
+    end
+    drain();
+    if (model.fate_count[FateMasked] == 0)
+      fail("test", model.now, "no hit leaked through a masked latch");
+  endtask
+
+  // Target 1: 20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz.
+  task automatic test_target1(int latency, int window, longint length);
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    for (int i = 0; i < 8; i++)
+      u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
+    u_serdes.set_ready(90, 8);
+    wait_open();
+    if (latency != model.latency || window != model.window)
+      set_trigger(latency, window, model.late_limit);
+    wait_live();
+    traffic(length, 2.0e4, 5.0e3, 300, 0.25);
+    drain();
+    if (u_matrix.readout_slow != 0)
+      fail("stimulus", model.now, $sformatf(
+           "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));
+    if (model.target_fraction() < 0.999)
+      fail("target", model.now, $sformatf(
+           "%.4f%% of in-window hits in frames, target 99.9%%", 100.0 * model.target_fraction()));
+  endtask
+
+  // MAIN
+  initial begin
+    longint length;
+    if (!$value$plusargs("test=%s", test_name)) $fatal(1, "no +test given");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
+    if (!$value$plusargs("length=%d", length)) length = 800_000;
+    rng = new(longint'(seed));
+    chip_id = 8'(rng.range(1, 254));
+    model = new(int'(chip_id));
+    model.trace = $test$plusargs("trace");
+    u_matrix.seed(longint'(seed) * 3 + 1);
+    u_layers.seed(longint'(seed) * 5 + 2);
+    u_serdes.open(test_name, longint'(seed) * 7 + 3);
+    $display("TEST %s seed %0d chip %0d", test_name, seed, chip_id);
+
+    cycles(8);
+    rst_n = 1'b1;
+
+    case (test_name)
+      "smoke": test_smoke();
+      "random_traffic": test_random_traffic();
+      "gray_wrap": test_gray_wrap();
+      "accept_expiry": test_accept_expiry();
+      "overlap": test_overlap();
+      "derand_full": test_derand_full();
+      "skip_order": test_skip_order();
+      "hold_exhaust": test_hold_exhaust();
+      "link_stall": test_link_stall();
+      "sync_traffic": test_sync_traffic();
+      "reset_traffic": test_reset_traffic();
+      "late_ages": test_late_ages();
+      "late_limit_change": test_late_limit_change();
+      "reverse_columns": test_reverse_columns();
+      "buffer_full": test_buffer_full();
+      "master_latency": test_master_latency();
+      "mask_leak": test_mask_leak();
+      "target1": test_target1(50, 4, length);
+      "target1_mid": test_target1(75, 6, length);
+      "target1_l100_w8": test_target1(100, 8, length);
+      default: $fatal(1, "unknown test %s", test_name);
+    endcase
+
+    model.report(test_name);
+    u_matrix.report();
+    $display("  host: %0d accesses; link: %0d words logged, %0d with flipped bits", u_apb.accesses,
+             u_serdes.words, u_serdes.flipped_words);
+    u_serdes.close();
+    if (error_count != 0) $fatal(1, "FAIL %s: %0d errors", test_name, error_count);
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

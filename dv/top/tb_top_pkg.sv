@@ -1,0 +1,1276 @@
+// Reference model and scoreboard of the top-level testbench.
+package tb_top_pkg;
+  import plt_pkg::*;
+
+  // LIMITS
+  localparam int ErrorsShown = 40;
+  localparam int BlockWords = 1 + BlockDataWords + BlockParityWords;
+  localparam int InitCycles = 256;  // golden mask initialization after reset release
+  localparam int BusyLag = 8;  // accept synchronizer plus registered busy
+  localparam int ConfigSettle = 8;  // cycles a register write may take to reach the datapath
+  localparam int FastOrDelayMax = 4;
+
+  // SIGNED SIZES
+  // Bin and cycle counts are signed, so the package sizes are copied as int to keep comparisons signed.
+  localparam int HorizonAge = int'(Horizon);
+  localparam int HoldAge = int'(HoldAgeLimit);
+  localparam int BufferSize = int'(BufDepth);
+  localparam int BinLength = int'(BinCycles);
+  localparam int WindowLimit = int'(WindowMax);
+  localparam int HoldEntries = int'(HoldDepth);
+  localparam int QueueSize = int'(QueueDepth);
+  localparam int SkipRecords = int'(SkipDepth);
+  localparam int QueueBusy = int'(QueueBusyLevel);
+  localparam int DerandBusy = int'(DerandBusyLevel);
+  localparam int WriteDelay = int'(CapLatency);
+  localparam int SlotCycles = int'(WordCycles);
+  localparam int DataWords = int'(BlockDataWords);
+  localparam int PulseCycles = int'(AcceptPulseCycles);
+  localparam int RowCount = int'(NumRows);
+  localparam int RegionWidth = int'(RegionCols);
+
+  // ERRORS
+  int unsigned error_count;
+
+  function automatic void fail(string source, longint cycle, string message);
+    error_count++;
+    if (error_count <= ErrorsShown) $display("ERROR %s, cycle %0d: %s", source, cycle, message);
+    else if (error_count == ErrorsShown + 1) $display("ERROR further errors are only counted");
+  endfunction
+
+  // RANDOM NUMBERS
+  class tb_random;
+    local longint unsigned state;
+
+    function new(longint unsigned seed);
+      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'hD1B5_4A32_D192_ED03;
+      if (state == 0) state = 1;
+      repeat (4) void'(next());
+    endfunction
+
+    function longint unsigned next();
+      state ^= state >> 12;
+      state ^= state << 25;
+      state ^= state >> 27;
+      return state * 64'h2545_F491_4F6C_DD1D;
+    endfunction
+
+    function int below(int limit);
+      if (limit <= 1) return 0;
+      return int'((next() >> 16) % longint'(limit));
+    endfunction
+
+    function int range(int low, int high);
+      return low + below(high - low + 1);
+    endfunction
+
+    function real uniform();
+      return real'(next() >> 11) / 9007199254740992.0;
+    endfunction
+
+    function bit chance(real probability);
+      return uniform() < probability;
+    endfunction
+
+    function real gaussian();
+      real u1, u2;
+      u1 = uniform();
+      if (u1 < 1.0e-12) u1 = 1.0e-12;
+      u2 = uniform();
+      return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+    endfunction
+
+    // Knuth's method, for the small means used per cycle
+    function int poisson(real mean);
+      real limit, product;
+      int count;
+      if (mean <= 0.0) return 0;
+      limit   = $exp(-mean);
+      product = uniform();
+      count   = 0;
+      while (product > limit) begin
+        product *= uniform();
+        count++;
+      end
+      return count;
+    endfunction
+  endclass
+
+  // PORT SAMPLE
+  typedef struct {
+    bit reset;
+    bit [NumRegions-1:0] valid;
+    bit [NumRegions-1:0] ready;
+    port_hit_t hit[NumRegions];
+    bit [BinW-1:0] bin_gray;
+    bit accept_in;
+    bit accept_out;
+    bit sync;
+    bit busy;
+    bit fast_or;
+    bit any_col_or;
+    bit link_valid;
+    bit link_ready;
+    bit [WordW-1:0] link_data;
+  } sample_t;
+
+  typedef enum int {
+    AnswerNo,
+    AnswerMaybe,
+    AnswerYes
+  } answer_e;
+
+  typedef enum int {
+    FateCandidate,
+    FateLate,
+    FateBeyond,
+    FateOverflow,
+    FateMasked
+  } fate_e;
+
+  typedef enum int {
+    Queued,
+    Skipped,
+    QueueUnknown
+  } queue_e;
+
+  typedef enum int {
+    FrameIdle,
+    FrameHeader1,
+    FrameBody
+  } frame_state_e;
+
+  // MODEL RECORDS
+  class tb_hit;
+    int unsigned id;
+    int region;
+    int col;  // global column
+    int row;
+    int tot;
+    int stamp;  // binary bin stamp
+    longint transfer_cycle;
+    longint bin_abs;
+    int age;  // in the list-write cycle
+    int unsigned order;  // transfer order in its region
+    fate_e fate;
+    bit must;  // stored for certain, only truncation may remove it
+    bit maybe_late;  // a late flag also explains its absence
+    bit maybe_masked;  // a golden mask write raced its lookup
+  endclass
+
+  class tb_bin;
+    longint abs_bin;
+    bit late_certain;
+    bit late_possible;
+    bit trunc_certain;
+    bit trunc_possible;
+    int candidates;
+    int stored_low[NumRegions];
+    int stored_high[NumRegions];
+    tb_hit hits[$];
+  endclass
+
+  class tb_event;
+    int unsigned number;
+    longint accept_cycle;
+    longint accept_abs;
+    int latency;
+    int window;
+    int late_limit;
+    longint end_abs;
+    int end_bin;
+    queue_e queued;
+    bit unknown_allowed;
+    bit [WindowLimit-1:0] lost_certain;
+    bit [WindowLimit-1:0] lost_possible;
+    bit [WindowLimit-1:0] sync_late;
+    bit sync_trunc;
+
+    function bit covers(longint abs_bin);
+      return queued != Skipped && abs_bin <= end_abs && abs_bin > end_abs - window;
+    endfunction
+  endclass
+
+  typedef struct {
+    longint cycle;
+    int latency;
+  } master_accept_t;
+
+  class tb_frame;
+    header0_t head0;
+    header1_t head1;
+    trailer_t trailer;
+    hit_word_t hits[$];
+    longint first_cycle;
+  endclass
+
+  // REFERENCE MODEL AND SCOREBOARD
+  class tb_model;
+    // configuration as programmed
+    int latency = 50;
+    int window = 4;
+    int late_limit = 50;
+    int late_limit_before = 50;
+    longint config_cycle = -1000;
+    bit master;
+    bit trace;
+    int chip_id;
+
+    // time base
+    longint now = -1;
+    bit in_reset = 1'b1;
+    longint reset_release;
+    bit locked;
+    bit have_bin;
+    int bin;
+    int phase;
+    longint abs_bin;
+    longint abs_history[4];
+    longint sync_due = -1;
+    bit sync_last;
+    bit tick;
+    bit sync_now;
+    longint last_sync_cycle = -1000;
+    longint epoch_abs;
+    bit base_known;
+    longint base_low;
+    longint base_high;
+    int quarantine;
+
+    // region ports
+    bit ports_open;
+    bit [NumRegions-1:0] transfer_last;
+    int unsigned order[NumRegions];
+    tb_hit in_flight[$];
+    int unsigned next_hit_id;
+    bit [NumRegions-1:0] valid_last;
+    port_hit_t hit_last[NumRegions];
+
+    // golden mask writes, keyed by col * 256 + row
+    bit golden_value[int];
+    bit golden_before[int];
+    longint golden_cycle[int];
+
+    // buffer bounds
+    int occupancy_low[NumRegions];
+    int occupancy_high[NumRegions];
+    tb_bin bin_table[longint];
+    bit held[longint];
+    int held_peak;
+    longint releasing[$];
+
+    // events
+    tb_event pending[$];
+    int unsigned event_count;
+    master_accept_t master_expected[$];
+    bit accept_in_last;
+    bit accept_out_last;
+    int accept_out_run;
+    longint last_accept_cycle = -1000;
+
+    // link
+    longint link_words;
+    bit link_valid_last;
+    bit link_ready_last;
+    logic [WordW-1:0] link_data_last;
+    bit word_phase_known;
+    int word_phase;
+    frame_state_e frame_state;
+    tb_frame frame;
+    header1_t skip_window;
+    bit skip_window_known;
+
+    // busy
+    bit bounds_dirty;
+    int queue_low;
+    int queue_high;
+    int derand_bound;
+    int busy_high_run;
+    int busy_low_run;
+
+    // fast-OR
+    bit [7:0] or_history;
+    bit [FastOrDelayMax:1] or_delay_ok;
+    longint or_checked_from;
+
+    // statistics
+    longint transfers;
+    longint fate_count[5];
+    longint must_count;
+    longint accepts;
+    longint frames;
+    longint skipped_frames;
+    longint unknown_frames;
+    longint cut_events;
+    longint frame_hits;
+    longint pads;
+    longint blocks;
+    longint busy_cycles;
+    longint in_window;
+    longint in_window_present;
+    longint missing_truncated;
+    longint missing_late;
+    longint missing_skipped;
+    longint truncated_bins;
+    longint late_bins;
+    longint lost_bins;
+    longint window_bins;
+    longint resets;
+    longint syncs;
+
+    // counts since the last reset, for the chip's counters
+    longint counted[5];
+    longint counted_must;
+    longint counted_maybe_masked;
+    longint counted_transfers;
+    longint counted_accepts;
+    longint counted_frames;
+    longint counted_skipped;
+
+    function new(int chip);
+      chip_id = chip;
+    endfunction
+
+    // CONFIGURATION
+    function void set_trigger(int new_latency, int new_window, int new_late_limit);
+      late_limit_before = late_limit;
+      latency = new_latency;
+      window = new_window;
+      late_limit = new_late_limit;
+      config_cycle = now;
+    endfunction
+
+    function void set_golden(int col, int row, bit value);
+      int key = col * RowCount + row;
+      golden_before[key] = golden_value.exists(key) ? golden_value[key] : 1'b0;
+      golden_value[key]  = value;
+      golden_cycle[key]  = now;
+    endfunction
+
+    // PREDICTION FOR STIMULUS
+    // Gives the absolute bin and the phase of a future cycle, assuming no sync before it.
+    function void predict(longint cycle, output longint future_abs, output int future_phase);
+      longint steps = cycle - now + phase;
+      future_abs   = abs_bin + steps / BinLength;
+      future_phase = int'(steps % BinLength);
+    endfunction
+
+    function longint cycle_of(longint target_abs, int target_phase);
+      return now + (target_abs - abs_bin) * BinLength + (target_phase - phase);
+    endfunction
+
+    function bit idle();
+      return pending.size() == 0 && frame_state == FrameIdle && in_flight.size() == 0 && master_expected.size() == 0 &&
+          link_words % BlockWords == 0;
+    endfunction
+
+    // BIN RECORDS
+    function tb_bin get_bin(longint abs_bin_index);
+      if (!bin_table.exists(abs_bin_index)) begin
+        bin_table[abs_bin_index] = new;
+        bin_table[abs_bin_index].abs_bin = abs_bin_index;
+      end
+      return bin_table[abs_bin_index];
+    endfunction
+
+    function answer_e live(longint bin_index, longint age);
+      if (age > HorizonAge - 1 || age < 0 || !base_known) return AnswerNo;
+      if (bin_index >= base_high + quarantine) return AnswerYes;
+      if (bin_index < base_low + quarantine) return AnswerNo;
+      return AnswerMaybe;
+    endfunction
+
+    function bit covered(longint bin_index);
+      foreach (pending[i]) if (pending[i].covers(bin_index)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void mark_truncation(longint bin_index);
+      tb_bin b = get_bin(bin_index);
+      b.trunc_possible = 1'b1;
+    endfunction
+
+    // Entries of a list freed at a tick may serve an append only from the next cycle, so the upper
+    // bound drops one cycle after the lower bound.
+    function void release_bin(longint bin_index);
+      releasing.push_back(bin_index);
+    endfunction
+
+    function void release_now();
+      while (releasing.size() > 0) begin
+        longint bin_index = releasing.pop_front();
+        if (!bin_table.exists(bin_index)) continue;
+        for (int r = 0; r < NumRegions; r++) begin
+          occupancy_high[r] -= bin_table[bin_index].stored_high[r];
+          bin_table[bin_index].stored_high[r] = 0;
+        end
+      end
+    endfunction
+
+    // CYCLE
+    function void cycle(sample_t s);
+      now++;
+      if (s.reset) begin
+        if (!in_reset) do_reset();
+        in_reset = 1'b1;
+        // Flops take their reset values only at the first clock edge in reset.
+        if (now < 2) return;
+        if (s.ready != 0) fail("ports", now, "hit_ready_o high in reset");
+        if (s.link_valid) fail("link", now, "link_valid_o high in reset");
+        return;
+      end
+      if (in_reset) begin
+        in_reset = 1'b0;
+        reset_release = now;
+        or_checked_from = now + 16;
+      end
+
+      release_now();
+      timebase(s);
+      if (tick) do_tick();
+      if (sync_now) do_sync();
+      ports(s);
+      list_writes();
+      triggers(s);
+      link(s);
+      busy(s);
+      fast_or(s);
+    endfunction
+
+    // RESET
+    function void do_reset();
+      resets++;
+      foreach (pending[i]) cut_events++;
+      foreach (counted[i]) counted[i] = 0;
+      counted_must = 0;
+      counted_maybe_masked = 0;
+      counted_transfers = 0;
+      counted_accepts = 0;
+      counted_frames = 0;
+      counted_skipped = 0;
+      pending.delete();
+      frame = null;
+      frame_state = FrameIdle;
+      in_flight.delete();
+      bin_table.delete();
+      held.delete();
+      releasing.delete();
+      golden_value.delete();
+      golden_before.delete();
+      golden_cycle.delete();
+      for (int r = 0; r < NumRegions; r++) begin
+        occupancy_low[r]  = 0;
+        occupancy_high[r] = 0;
+      end
+      locked = 1'b0;
+      have_bin = 1'b0;
+      ports_open = 1'b0;
+      base_known = 1'b0;
+      event_count = 0;
+      sync_due = -1;
+      link_words = 0;
+      word_phase_known = 1'b0;
+      link_valid_last = 1'b0;
+      link_ready_last = 1'b0;
+      transfer_last = '0;
+      valid_last = '0;
+      accept_in_last = 1'b0;
+      accept_out_last = 1'b0;
+      skip_window_known = 1'b0;
+      latency = CfgReset.latency;
+      window = CfgReset.window;
+      late_limit = CfgReset.late_limit;
+      late_limit_before = late_limit;
+      master = 1'b0;
+      master_expected.delete();
+      bounds_dirty = 1'b1;
+    endfunction
+
+    // TIME BASE
+    function void timebase(sample_t s);
+      int observed = int'(gray_decode(s.bin_gray));
+      tick = 1'b0;
+      sync_now = 1'b0;
+      for (int i = 3; i > 0; i--) abs_history[i] = abs_history[i-1];
+
+      if (!locked) begin
+        if (have_bin && observed != bin) begin
+          locked = 1'b1;
+          phase = 0;
+          tick = 1'b1;
+          epoch_abs = abs_bin + 1;
+        end
+        bin = observed;
+        have_bin = 1'b1;
+      end else if (now == sync_due) begin
+        if (observed != 0)
+          fail("timebase", now, $sformatf("bin %0d three cycles after sync, expected 0", observed));
+        bin = observed;
+        phase = 0;
+        sync_now = 1'b1;
+      end else if (phase == BinLength - 1) begin
+        if (observed != ((bin + 1) & 8'hFF))
+          fail("timebase", now, $sformatf(
+               "bin %0d after bin %0d, expected the next bin", observed, bin));
+        bin   = observed;
+        phase = 0;
+        tick  = 1'b1;
+      end else begin
+        if (observed != bin) begin
+          fail("timebase", now, $sformatf("bin changed to %0d after %0d cycles", observed, phase + 1
+               ));
+          bin   = observed;
+          phase = 0;
+        end else begin
+          phase++;
+        end
+      end
+
+      if (tick) abs_bin++;
+      abs_history[0] = abs_bin;
+
+      if (s.sync && !sync_last) begin
+        sync_due = now + 3;
+        last_sync_cycle = now;
+      end
+      sync_last = s.sync;
+    endfunction
+
+    function void do_tick();
+      longint expiring = abs_bin - HorizonAge;
+      longint keys[$];
+
+      // expiry of the bin whose slot is recycled
+      if (expiring >= epoch_abs) begin
+        if (bin_table.exists(expiring))
+          for (int r = 0; r < NumRegions; r++) begin
+            occupancy_low[r] -= bin_table[expiring].stored_low[r];
+            bin_table[expiring].stored_low[r] = 0;
+          end
+        if (covered(expiring)) begin
+          if (held.size() >= HoldEntries) mark_truncation(expiring);
+          held[expiring] = 1'b1;
+          if (held.size() > held_peak) held_peak = held.size();
+        end else begin
+          release_bin(expiring);
+        end
+      end
+
+      // held bins leave at the age limit or after their last reader
+      foreach (held[key]) keys.push_back(key);
+      foreach (keys[i]) begin
+        if (abs_bin - keys[i] >= HoldAge) begin
+          if (covered(keys[i])) mark_truncation(keys[i]);
+          release_bin(keys[i]);
+          held.delete(keys[i]);
+        end else if (!covered(keys[i])) begin
+          release_bin(keys[i]);
+          held.delete(keys[i]);
+        end
+      end
+
+      if (abs_bin % 64 == 0) prune();
+      bounds_dirty = 1'b1;
+    endfunction
+
+    // Drops bin records that no pending event or buffer bound can still use.
+    function void prune();
+      longint oldest = abs_bin - 2 * HoldAge;
+      longint keys[$];
+      foreach (pending[i])
+      if (pending[i].end_abs - WindowLimit < oldest) oldest = pending[i].end_abs - WindowLimit;
+      foreach (bin_table[key]) if (key < oldest && !held.exists(key)) keys.push_back(key);
+      foreach (keys[i]) bin_table.delete(keys[i]);
+    endfunction
+
+    function void do_sync();
+      syncs++;
+      foreach (pending[i]) begin
+        if (pending[i].queued == Skipped) continue;
+        pending[i].sync_trunc = 1'b1;
+        for (int k = 0; k < pending[i].window; k++)
+        if (abs_bin - (pending[i].end_abs - k) < HorizonAge) pending[i].sync_late[k] = 1'b1;
+      end
+      foreach (bin_table[key])
+      for (int r = 0; r < NumRegions; r++) begin
+        bin_table[key].stored_low[r]  = 0;
+        bin_table[key].stored_high[r] = 0;
+      end
+      for (int r = 0; r < NumRegions; r++) begin
+        occupancy_low[r]  = 0;
+        occupancy_high[r] = 0;
+      end
+      held.delete();
+      releasing.delete();
+      event_count = 0;
+      epoch_abs   = abs_bin;
+      if (ports_open) begin
+        base_low   = abs_bin;
+        base_high  = abs_bin;
+        quarantine = late_limit;
+      end
+      if (now - last_accept_cycle < 8)
+        fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
+      bounds_dirty = 1'b1;
+    endfunction
+
+    // REGION PORTS
+    function void ports(sample_t s);
+      bit [NumRegions-1:0] transfer;
+      if (!ports_open) begin
+        if (s.ready == 0) return;
+        ports_open = 1'b1;
+        if (!locked) fail("ports", now, "ports opened before the bin counter ran");
+        if (s.ready != '1)
+          fail("ports", now, $sformatf("ports opened unevenly, ready %b", s.ready));
+        if (now - reset_release < InitCycles)
+          fail("ports", now, $sformatf(
+               "ports opened %0d cycles after reset release", now - reset_release));
+        // The count of bins starts in the cycle init_done rises, which is within a few cycles before
+        // the first ready, so the base can be off by one bin.
+        base_low   = abs_history[3] - 1;
+        base_high  = abs_bin;
+        quarantine = late_limit;
+        base_known = 1'b1;
+      end
+
+      for (int r = 0; r < NumRegions; r++) begin
+        if (s.ready[r] == transfer_last[r])
+          fail("ports", now, $sformatf(
+               "region %0d ready is %b, previous cycle transfer %b", r, s.ready[r], transfer_last[r]
+               ));
+        if (valid_last[r] && !transfer_last[r] && (!s.valid[r] || s.hit[r] != hit_last[r]))
+          fail("stimulus", now, $sformatf("region %0d withdrew or changed a hit before transfer", r
+               ));
+        transfer[r] = s.valid[r] && s.ready[r];
+        if (transfer[r]) begin
+          tb_hit h = new;
+          h.id = next_hit_id++;
+          h.region = r;
+          h.col = r * RegionWidth + int'(s.hit[r].col);
+          h.row = int'(s.hit[r].row);
+          h.tot = int'(s.hit[r].tot);
+          h.stamp = int'(gray_decode(s.hit[r].bin_gray));
+          h.transfer_cycle = now;
+          h.order = order[r]++;
+          in_flight.push_back(h);
+          transfers++;
+          counted_transfers++;
+        end
+        hit_last[r] = s.hit[r];
+      end
+      transfer_last = transfer;
+      valid_last = s.valid;
+    endfunction
+
+    function void list_writes();
+      while (in_flight.size() > 0 && in_flight[0].transfer_cycle + WriteDelay <= now) begin
+        tb_hit h = in_flight.pop_front();
+        if (h.transfer_cycle + WriteDelay < now) fail("model", now, "list write missed");
+        classify(h);
+      end
+    endfunction
+
+    function bit read_possible(longint bin_index);
+      foreach (pending[i])
+      if (pending[i].covers(bin_index) && abs_bin > pending[i].end_abs + pending[i].late_limit)
+        return 1'b1;
+      return 1'b0;
+    endfunction
+
+    function void classify(tb_hit h);
+      tb_bin b;
+      answer_e alive;
+      int key;
+      int limit_high;
+      int limit_low;
+      bit maybe_late;
+
+      h.age = (bin - h.stamp) & 8'hFF;
+      h.bin_abs = abs_bin - h.age;
+      b = get_bin(h.bin_abs);
+      b.hits.push_back(h);
+
+      // golden mask, judged in the lookup cycle
+      key = h.col * RowCount + h.row;
+      if (golden_value.exists(key)) begin
+        longint lookup = h.transfer_cycle + 1;
+        if (lookup > golden_cycle[key] + ConfigSettle) begin
+          if (golden_value[key]) h.fate = FateMasked;
+        end else if (lookup >= golden_cycle[key] - 2) begin
+          if (golden_value[key] != golden_before[key]) begin
+            h.maybe_masked = 1'b1;
+            counted_maybe_masked++;
+          end else if (golden_value[key]) h.fate = FateMasked;
+        end else if (golden_before[key]) begin
+          h.fate = FateMasked;
+        end
+        if (h.fate == FateMasked) begin
+          fate_count[FateMasked]++;
+          counted[FateMasked]++;
+          return;
+        end
+      end
+
+      alive = live(h.bin_abs, h.age);
+      if (alive == AnswerNo) begin
+        h.fate = FateBeyond;
+        fate_count[FateBeyond]++;
+        counted[FateBeyond]++;
+        return;
+      end
+
+      limit_high = late_limit;
+      limit_low  = late_limit;
+      if (now <= config_cycle + ConfigSettle) begin
+        if (late_limit_before > limit_high) limit_high = late_limit_before;
+        if (late_limit_before < limit_low) limit_low = late_limit_before;
+      end
+      if (h.age > limit_high) begin
+        h.fate = FateLate;
+        fate_count[FateLate]++;
+        counted[FateLate]++;
+        if (alive == AnswerYes) b.late_certain = 1'b1;
+        else b.late_possible = 1'b1;
+        return;
+      end
+      maybe_late = h.age > limit_low || read_possible(h.bin_abs);
+
+      if (occupancy_low[h.region] >= BufferSize) begin
+        if (trace) overflow_trace(h);
+        h.fate = FateOverflow;
+        fate_count[FateOverflow]++;
+        counted[FateOverflow]++;
+        if (alive == AnswerYes && !maybe_late) b.trunc_certain = 1'b1;
+        else b.trunc_possible = 1'b1;
+        if (maybe_late) b.late_possible = 1'b1;
+        return;
+      end
+
+      h.fate = FateCandidate;
+      fate_count[FateCandidate]++;
+      counted[FateCandidate]++;
+      h.maybe_late = maybe_late;
+      if (maybe_late) b.late_possible = 1'b1;
+      if (occupancy_high[h.region] >= BufferSize) b.trunc_possible = 1'b1;
+      h.must = alive == AnswerYes && !maybe_late && !h.maybe_masked && occupancy_high[h.region] < BufferSize;
+      if (h.must) begin
+        must_count++;
+        counted_must++;
+        occupancy_low[h.region]++;
+        b.stored_low[h.region]++;
+      end
+      occupancy_high[h.region]++;
+      b.stored_high[h.region]++;
+      b.candidates++;
+      bounds_dirty = 1'b1;
+    endfunction
+
+    function void overflow_trace(tb_hit h);
+      int total = 0;
+      string line = "";
+      foreach (bin_table[key])
+      if (bin_table[key].stored_low[h.region] != 0) begin
+        total += bin_table[key].stored_low[h.region];
+        line = {line, $sformatf(" %0d:%0d", abs_bin - key, bin_table[key].stored_low[h.region])};
+      end
+      $display("OVERFLOW cycle %0d region %0d col %0d row %0d age %0d, low %0d high %0d, ages:%s",
+               now, h.region, h.col, h.row, h.age, occupancy_low[h.region],
+               occupancy_high[h.region], line);
+    endfunction
+
+    // TRIGGERS
+    function void triggers(sample_t s);
+      if (!master) begin
+        if (s.accept_out) fail("trigger", now, "accept_o high in slave mode");
+        if (s.accept_in && !accept_in_last) on_accept(latency);
+      end else begin
+        if (s.accept_out && !accept_out_last) begin
+          int index = -1;
+          foreach (master_expected[i]) if (master_expected[i].cycle == now) index = i;
+          if (index < 0) begin
+            fail("trigger", now, "accept_o rose with no coincidence 8L cycles before");
+            on_accept(latency);
+          end else begin
+            on_accept(master_expected[index].latency);
+            master_expected.delete(index);
+          end
+          accept_out_run = 0;
+        end
+        while (master_expected.size() > 0 && master_expected[0].cycle < now) begin
+          fail("trigger", now, $sformatf(
+               "no accept_o in cycle %0d, 8L after a coincidence", master_expected[0].cycle));
+          void'(master_expected.pop_front());
+        end
+        if (s.accept_out) accept_out_run++;
+        if (!s.accept_out && accept_out_last && accept_out_run != PulseCycles)
+          fail("trigger", now, $sformatf("accept_o high for %0d cycles", accept_out_run));
+      end
+      accept_in_last  = s.accept_in;
+      accept_out_last = s.accept_out;
+    endfunction
+
+    function void expect_master(longint at, int accept_latency);
+      master_accept_t item;
+      item.cycle   = at;
+      item.latency = accept_latency;
+      master_expected.push_back(item);
+    endfunction
+
+    function void on_accept(int accept_latency);
+      tb_event e = new;
+      int skip_high = 0;
+      queue_low_now();
+      e.number = event_count & 16'hFFFF;
+      event_count++;
+      e.accept_cycle = now;
+      e.accept_abs = abs_bin;
+      e.latency = accept_latency;
+      e.window = window;
+      e.late_limit = late_limit;
+      e.end_abs = abs_bin - accept_latency;
+      e.end_bin = (bin - accept_latency) & 8'hFF;
+      for (int k = 0; k < e.window; k++)
+      case (live(
+          e.end_abs - k, abs_bin - (e.end_abs - k)
+      ))
+        AnswerNo: e.lost_certain[k] = 1'b1;
+        AnswerMaybe: e.lost_possible[k] = 1'b1;
+        default: ;
+      endcase
+      if (queue_high < QueueSize) e.queued = Queued;
+      else if (queue_low >= QueueSize) e.queued = Skipped;
+      else e.queued = QueueUnknown;
+      foreach (pending[i]) if (pending[i].queued != Queued) skip_high++;
+      e.unknown_allowed = skip_high >= SkipRecords;
+      if (now - config_cycle < ConfigSettle)
+        fail("stimulus", now,
+             "an accept within a few cycles of a register write has no defined window");
+      if (now - last_sync_cycle < 8)
+        fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
+      if (!ports_open) fail("stimulus", now, "an accept before the ports opened");
+      pending.push_back(e);
+      accepts++;
+      counted_accepts++;
+      if (trace)
+        $display(
+            "ACCEPT cycle %0d event %0d E %0d W %0d queue %s (low %0d, high %0d)",
+            now,
+            e.number,
+            e.end_bin,
+            e.window,
+            e.queued.name(),
+            queue_low,
+            queue_high
+        );
+      last_accept_cycle = now;
+      bounds_dirty = 1'b1;
+    endfunction
+
+    function void queue_low_now();
+      queue_low  = 0;
+      queue_high = 0;
+      foreach (pending[i]) begin
+        if (pending[i].queued == Queued && abs_bin - pending[i].end_abs < HorizonAge - 1)
+          queue_low++;
+        if (pending[i].queued != Skipped) queue_high++;
+      end
+    endfunction
+
+    // LINK
+    function void link(sample_t s);
+      bit new_word;
+      if (link_valid_last && !link_ready_last && (!s.link_valid || s.link_data != link_data_last))
+        fail("link", now, "link word withdrawn or changed before ready");
+      new_word = s.link_valid && (!link_valid_last || link_ready_last);
+      if (new_word) begin
+        if (!word_phase_known) begin
+          word_phase = int'(now % SlotCycles);
+          word_phase_known = 1'b1;
+        end else if (now % SlotCycles != word_phase) begin
+          fail("link", now, "link_valid_o rose outside a word slot");
+        end
+      end
+      if (s.link_valid && s.link_ready) link_word(s.link_data);
+      link_valid_last = s.link_valid;
+      link_ready_last = s.link_ready;
+      link_data_last  = s.link_data;
+    endfunction
+
+    function void link_word(logic [WordW-1:0] word);
+      int slot = int'(link_words % BlockWords);
+      link_words++;
+      if (slot == 0) begin
+        blocks++;
+        if (word != LinkMarker)
+          fail("link", now, $sformatf("block starts with %08x, not the marker", word));
+      end else if (slot <= DataWords) begin
+        if (word == PadWord) begin
+          pads++;
+          if (slot == 1) fail("link", now, "block started with no frame word ready");
+        end else if (word[31:30] == WordPad) begin
+          fail("link", now, $sformatf("pad-type word %08x is not zero", word));
+        end else begin
+          frame_word(word);
+        end
+      end
+    endfunction
+
+    function void frame_word(logic [WordW-1:0] word);
+      word_type_e kind = word_type_e'(word[31:30]);
+      bounds_dirty = 1'b1;
+      case (frame_state)
+        FrameIdle: begin
+          if (kind == WordHeader && !word[29]) begin
+            frame = new;
+            frame.head0 = word;
+            frame.first_cycle = now;
+            frame_state = FrameHeader1;
+          end else begin
+            fail("frame", now, $sformatf("word %08x where a frame should start", word));
+          end
+        end
+        FrameHeader1: begin
+          if (kind == WordHeader && word[29]) begin
+            frame.head1 = word;
+            frame_state = FrameBody;
+          end else begin
+            fail("frame", now, $sformatf("word %08x where header 1 should be", word));
+            frame_state = FrameIdle;
+          end
+        end
+        default: begin
+          if (kind == WordHit) begin
+            frame.hits.push_back(word);
+          end else if (kind == WordTrailer) begin
+            frame.trailer = word;
+            check_frame(frame);
+            frame = null;
+            frame_state = FrameIdle;
+          end else begin
+            fail("frame", now, $sformatf(
+                 "header %08x inside the frame of event %0d", word, frame.head0.event_num));
+            frame_state = FrameIdle;
+            if (!word[29]) frame_word(word);
+          end
+        end
+      endcase
+    endfunction
+
+    // FRAME CHECK
+    function void check_frame(tb_frame f);
+      tb_event e;
+      int index = -1;
+      int width;
+      longint last_key = -1;
+      bit used[int unsigned];
+      string name;
+
+      frames++;
+      counted_frames++;
+      counted_skipped += f.trailer.skipped;
+      if (trace)
+        $display(
+            "FRAME cycle %0d event %0d E %0d W %0d hits %0d truncated %02x late %02x skipped %0d unknown %0d",
+            now,
+            f.head0.event_num,
+            f.head1.end_bin,
+            f.head1.window,
+            f.hits.size(),
+            f.trailer.truncated,
+            f.trailer.late,
+            f.trailer.skipped,
+            f.trailer.window_unknown
+        );
+      foreach (pending[i])
+      if (pending[i].number == f.head0.event_num) begin
+        index = i;
+        break;
+      end
+      if (index < 0) begin
+        fail("frame", now, $sformatf(
+             "frame of event %0d, which no pending accept has", f.head0.event_num));
+        return;
+      end
+      for (int i = 0; i < index; i++)
+      fail("frame", now, $sformatf(
+           "no frame for event %0d before event %0d", pending[i].number, f.head0.event_num));
+      e = pending[index];
+      name = $sformatf("event %0d", e.number);
+      for (int i = 0; i <= index; i++) void'(pending.pop_front());
+
+      if (f.head0.chip_id != chip_id[7:0] || f.head0.zero != 0 || f.head1.zero != 0)
+        fail("frame", now, $sformatf(
+             "%s header chip ID %0d or zero fields wrong", name, f.head0.chip_id));
+      width = int'(f.head1.window);
+
+      // skipped frame
+      if (f.trailer.skipped) begin
+        skipped_frames++;
+        if (e.queued == Queued)
+          fail("frame", now, $sformatf("%s skipped with the queue not full", name));
+        if (f.trailer.window_unknown) begin
+          unknown_frames++;
+          if (!e.unknown_allowed)
+            fail("frame", now, $sformatf("%s has window unknown with skip records free", name));
+          if (!skip_window_known || f.head1.end_bin != skip_window.end_bin || f.head1.window != skip_window.window)
+            fail("frame", now, $sformatf(
+                 "%s has window unknown with E %0d W %0d, the youngest skip record has E %0d W %0d",
+                 name,
+                 f.head1.end_bin,
+                 f.head1.window,
+                 skip_window.end_bin,
+                 skip_window.window
+                 ));
+        end else begin
+          void'(check_window(e, f, name));
+          skip_window = f.head1;
+          skip_window_known = 1'b1;
+        end
+        if (f.hits.size() != 0 || f.trailer.hit_count != 0)
+          fail("frame", now, $sformatf("%s is skipped but holds hits", name));
+        if (f.trailer.truncated != 8'((1 << width) - 1) || f.trailer.late != 0)
+          fail("frame", now, $sformatf(
+               "%s skipped trailer masks %02x %02x", name, f.trailer.truncated, f.trailer.late));
+        if (!f.trailer.window_unknown) count_skipped(e);
+        return;
+      end
+
+      if (e.queued == Skipped) fail("frame", now, $sformatf("%s should have been skipped", name));
+      if (f.trailer.window_unknown)
+        fail("frame", now, $sformatf("%s window unknown without skip", name));
+      if (!check_window(e, f, name)) return;
+      if (f.trailer.hit_count != f.hits.size())
+        fail("frame", now, $sformatf(
+             "%s trailer counts %0d hits, frame holds %0d", name, f.trailer.hit_count, f.hits.size()
+             ));
+      if ((f.trailer.truncated >> e.window) != 0 || (f.trailer.late >> e.window) != 0)
+        fail("frame", now, $sformatf("%s flags bins beyond its window", name));
+
+      // hits, in bin, column and arrival order
+      foreach (f.hits[i]) begin
+        hit_word_t word = f.hits[i];
+        int k = (e.end_bin - int'(word.bin)) & 8'hFF;
+        longint key = 0;
+        tb_hit found = null;
+        string seen = "";
+        if (k >= e.window) begin
+          fail("frame", now, $sformatf(
+               "%s holds a hit of bin %0d outside its window", name, word.bin));
+          continue;
+        end
+        if (bin_table.exists(e.end_abs - k)) begin
+          tb_bin b = bin_table[e.end_abs-k];
+          foreach (b.hits[j]) begin
+            tb_hit h = b.hits[j];
+            if (h.col == int'(word.col) && h.row == int'(word.row) && h.tot == int'(word.tot) &&
+                !used.exists(
+                    h.id
+                )) begin
+              if (h.fate == FateCandidate) begin
+                found = h;
+                break;
+              end
+              seen = h.fate.name();
+            end
+          end
+        end
+        if (found == null) begin
+          fail("frame", now, $sformatf(
+               "%s holds col %0d row %0d bin %0d tot %0d, model has %s",
+               name,
+               word.col,
+               word.row,
+               word.bin,
+               word.tot,
+               seen == "" ? "no such hit" : seen
+               ));
+          continue;
+        end
+        used[found.id] = 1'b1;
+        key = (longint'(e.window - 1 - k) << 48) | (longint'(found.col) << 36) | longint'(found.order);
+        if (key <= last_key) begin
+          fail("frame", now, $sformatf(
+               "%s hit col %0d row %0d bin %0d out of order", name, word.col, word.row, word.bin));
+          if (trace) order_trace(f, e, found.region, k);
+        end
+        last_key = key;
+      end
+      frame_hits += f.hits.size();
+
+      // flags and completeness per window bin
+      for (int k = 0; k < e.window; k++) begin
+        longint x = e.end_abs - k;
+        tb_bin b = bin_table.exists(x) ? bin_table[x] : null;
+        bit trunc = f.trailer.truncated[k];
+        bit late = f.trailer.late[k];
+        bit trunc_required = e.lost_certain[k] || (b != null && b.trunc_certain);
+        bit trunc_allowed = trunc_required || e.lost_possible[k] || e.sync_trunc || (b != null && b.trunc_possible);
+        bit late_required = e.sync_late[k] || (b != null && b.late_certain);
+        bit late_allowed = late_required || (b != null && b.late_possible);
+        window_bins++;
+        truncated_bins += trunc;
+        late_bins += late;
+        lost_bins += e.lost_certain[k];
+        if (trunc_required && !trunc)
+          fail("frame", now, $sformatf(
+               "%s bin %0d (k=%0d) must be flagged truncated", name, x & 8'hFF, k));
+        if (trunc && !trunc_allowed)
+          fail("frame", now, $sformatf(
+               "%s bin %0d (k=%0d) flagged truncated without cause", name, x & 8'hFF, k));
+        if (late_required && !late)
+          fail("frame", now, $sformatf("%s bin %0d (k=%0d) must be flagged late", name, x & 8'hFF, k
+               ));
+        if (late && !late_allowed)
+          fail("frame", now, $sformatf(
+               "%s bin %0d (k=%0d) flagged late without a late hit", name, x & 8'hFF, k));
+        if (b == null) continue;
+        foreach (b.hits[j]) begin
+          tb_hit h = b.hits[j];
+          if (h.fate == FateMasked) continue;
+          in_window++;
+          if (used.exists(h.id)) begin
+            in_window_present++;
+            continue;
+          end
+          if (trunc) missing_truncated++;
+          else if (late) missing_late++;
+          if (h.fate == FateCandidate && !trunc && !(late && h.maybe_late) && !h.maybe_masked)
+            fail("frame", now, $sformatf(
+                 "%s misses col %0d row %0d bin %0d tot %0d (age %0d, transfer cycle %0d)",
+                 name,
+                 h.col,
+                 h.row,
+                 x & 8'hFF,
+                 h.tot,
+                 h.age,
+                 h.transfer_cycle
+                 ));
+        end
+      end
+    endfunction
+
+    // Lists one region's stream of a window bin as framed and as transferred.
+    function void order_trace(tb_frame f, tb_event e, int region, int k);
+      tb_bin b = bin_table[e.end_abs-k];
+      string line = "  framed:";
+      foreach (f.hits[j])
+      if (f.hits[j].col / RegionWidth == region && ((e.end_bin - int'(f.hits[j].bin)) & 8'hFF) == k)
+        line = {line, $sformatf(" %0d/%0d", f.hits[j].col, f.hits[j].row)};
+      $display("%s", line);
+      line = "  transferred:";
+      foreach (b.hits[j])
+      if (b.hits[j].region == region)
+        line = {
+          line,
+          $sformatf(
+              " %0d/%0d%s",
+              b.hits[j].col,
+              b.hits[j].row,
+              b.hits[j].fate == FateCandidate ? "" : "(dropped)"
+          )
+        };
+      $display("%s", line);
+    endfunction
+
+    function bit check_window(tb_event e, tb_frame f, string name);
+      if (int'(f.head1.end_bin) != e.end_bin || int'(f.head1.window) != e.window) begin
+        fail("frame", now, $sformatf(
+             "%s window E %0d W %0d, model E %0d W %0d",
+             name,
+             f.head1.end_bin,
+             f.head1.window,
+             e.end_bin,
+             e.window
+             ));
+        return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    function void count_skipped(tb_event e);
+      for (int k = 0; k < e.window; k++) begin
+        longint x = e.end_abs - k;
+        tb_bin  b;
+        if (!bin_table.exists(x)) continue;
+        b = bin_table[x];
+        foreach (b.hits[j])
+        if (b.hits[j].fate != FateMasked) begin
+          in_window++;
+          missing_skipped++;
+        end
+      end
+    endfunction
+
+    // BUSY
+    function void busy(sample_t s);
+      bit must_high;
+      bit must_low;
+      if (!ports_open) return;
+      if (bounds_dirty) begin
+        queue_low_now();
+        derand_bound = 0;
+        foreach (pending[i]) begin
+          derand_bound += 3;
+          if (pending[i].queued == Skipped) continue;
+          for (int k = 0; k < pending[i].window; k++)
+          if (bin_table.exists(pending[i].end_abs - k))
+            derand_bound += bin_table[pending[i].end_abs-k].candidates;
+        end
+        if (frame != null) derand_bound -= 2 + frame.hits.size();
+        bounds_dirty = 1'b0;
+      end
+      busy_cycles += s.busy;
+      must_high = queue_low >= QueueBusy;
+      must_low = queue_high < QueueBusy && derand_bound <= DerandBusy;
+      busy_high_run = must_high ? busy_high_run + 1 : 0;
+      busy_low_run = must_low ? busy_low_run + 1 : 0;
+      if (busy_high_run > BusyLag && !s.busy)
+        fail("busy", now, $sformatf("busy_o low with %0d events certainly queued", queue_low));
+      if (busy_low_run > BusyLag && s.busy)
+        fail("busy", now, $sformatf(
+             "busy_o high with at most %0d queued and %0d words", queue_high, derand_bound));
+    endfunction
+
+    // FAST-OR
+    function void fast_or(sample_t s);
+      or_history = {or_history[6:0], s.any_col_or};
+      if (now < or_checked_from) begin
+        or_delay_ok = '1;
+        return;
+      end
+      for (int d = 1; d <= FastOrDelayMax; d++)
+      if (s.fast_or != or_history[d]) or_delay_ok[d] = 1'b0;
+      if (or_delay_ok == 0) begin
+        fail("fast-or", now, "fast_or_o does not follow the column lines within 4 cycles");
+        or_delay_ok = '1;
+      end
+    endfunction
+
+    // SUMMARY
+    function void report(string test);
+      real fraction = in_window == 0 ? 1.0 : real'(in_window_present) / real'(in_window);
+      $display("SUMMARY %s: %0d cycles, %0d resets, %0d syncs", test, now, resets, syncs);
+      $display(
+          "  hits transferred %0d: candidate %0d (certain %0d), late %0d, beyond %0d, overflow %0d, masked %0d",
+          transfers, fate_count[FateCandidate], must_count, fate_count[FateLate],
+          fate_count[FateBeyond], fate_count[FateOverflow], fate_count[FateMasked]);
+      $display("  accepts %0d, frames %0d (skipped %0d, window unknown %0d), cut by reset %0d",
+               accepts, frames, skipped_frames, unknown_frames, cut_events);
+      $display(
+          "  window bins %0d: truncated %0d (lost at accept %0d), late %0d; hold candidates peak %0d",
+          window_bins, truncated_bins, lost_bins, late_bins, held_peak);
+      $display("  link: %0d blocks, %0d pads, %0d hit words; busy %0d cycles", blocks, pads,
+               frame_hits, busy_cycles);
+      $display(
+          "  in-window hits %0d, in frames %0d (%.4f%%), missing in truncated bins %0d, late bins %0d, skipped %0d",
+          in_window, in_window_present, 100.0 * fraction, missing_truncated, missing_late,
+          missing_skipped);
+    endfunction
+
+    function real target_fraction();
+      return in_window == 0 ? 0.0 : real'(in_window_present) / real'(in_window);
+    endfunction
+  endclass
+
+endpackage
