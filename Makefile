@@ -74,9 +74,9 @@ test: unit top
 
 # COVERAGE
 # Every unit and top-level test is rebuilt with line and cover-property coverage and run with the
-# plusargs of make test. A failed run leaves a marker instead of stopping make, so the report is
-# still printed, and dv/coverage.py then fails unless tests.txt lists the test as known. A failed
-# run contributes no data, because a simulation that ends in $fatal writes no coverage file.
+# plusargs of make test. A failed run leaves a marker instead of stopping make, and dv/coverage.py
+# prints the report and then fails unless tests.txt lists the test as known. A simulation that
+# ends in $fatal writes no coverage file, so a failed run adds no data.
 COV_DIR    := $(BUILD)/coverage
 COV_DATA   := $(abspath $(COV_DIR))/data
 COV_VFLAGS := $(VFLAGS) --coverage-line --coverage-user
