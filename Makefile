@@ -137,7 +137,7 @@ formal:
 	cd formal/buf && sby -f -d $(CURDIR)/$(BUILD)/formal/buf buf.sby
 
 # MUTANTS
-mutants:
+mutants: $(PYTHON)
 	mutants/run.sh
 
 # SYNTHESIS AND LAYOUT
