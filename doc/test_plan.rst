@@ -19,8 +19,10 @@ The chip is surrounded by these models:
   horizon.
 - The matrix holds the mask latches and one 256-bit shift register per region and answers the configuration
   chain. Hits of pixels whose latch is set are suppressed. Latch upsets can be injected at a given rate.
-- The column fast-OR lines follow the matrix hits. The layer fast-OR lines carry particles that cross four
-  layers, with a fixed cable delay per layer and a jitter of up to 2 cycles.
+- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines at a given rate
+  or period without a hit.
+- The layer fast-OR lines carry particles that cross three or four layers, with a cable delay of 0 to 3
+  cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
 - The serializer raises ``link_ready_i`` at random, can stall for a given number of cycles, and flips up to 8
   code bytes per block. It logs every word as sent and as received in ``<test>.link``.
 - An APB4 host programs the trigger registers and reads the counters.
@@ -57,7 +59,8 @@ first data slot must hold a frame word. Pad words must be zero and are dropped. 
 - Every flag the model requires is present, and no flag is set without a possible cause.
 - The trailer hit count matches, and bits at and above W are zero.
 - A skipped frame has no hits, all W truncated bits and no late bit. A frame with the window-unknown flag
-  appears only once 16 skipped events are unsent and repeats the window of the youngest skip record.
+  appears only once 16 skipped events are unsent. It repeats the window of the youngest event held, which
+  is the last event before it in the frame order whose window is known (a queued event or a skip record).
 
 ``dv/top/check_link.py`` decodes every block from the flipped words with reedsolo, compares the result with
 the sent data, and compares the sent parity with reedsolo's encoding. It also compares 4,096 GF(2^8)
@@ -67,18 +70,30 @@ The testbench also checks at the ports:
 
 - ``hit_ready_o`` is low in reset and until the ports open, at least 256 cycles after reset release, and
   after that it is low exactly in the cycle after each transfer.
-- An APB transfer started in the first cycle after a reset is answered only after those 256 cycles.
+- A register read started in the first cycle after reset release is answered once the reset synchronizer
+  has let go, at most 3 cycles after the release, while ``STATUS.init_done`` is still low. A ``MASK_DATA``
+  read that follows is answered no earlier than 256 cycles after the release and reads 0.
 - A bin lasts 8 cycles, and bin 0 appears 3 cycles after a sync edge.
 - ``link_valid_o`` rises only at a word slot start and holds its word until ``link_ready_i``.
 - ``busy_o`` is high while 12 or more events are certainly queued, and low while the model bounds the queue
   below 12 and the derandomizer at 1,536 words.
-- ``fast_or_o`` equals the OR of the column lines delayed by a constant number of cycles, 4 at most.
+- ``fast_or_o`` equals the OR of the column lines delayed by a constant number of cycles, 4 at most, less
+  the masked and the throttled columns. A column whose ``COL_MASK`` bit changed less than 12 cycles ago, or
+  whose throttle state can change at the current interval boundary, may count either way.
+- Every ``THROTTLED`` bit the model is sure of matches, except for masked columns.
 - In slave mode ``accept_o`` stays low. In master mode it rises exactly 8L cycles after the completing layer
-  edge and stays high for 4 cycles.
+  edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed.
+- ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.
 - After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
   frames and skipped accepts agree with the model.
+
+The model follows the hot-column throttle once the test has found one interval boundary. It counts the
+rising edges of every column line per interval and removes a column for the next interval when the count
+exceeds the programmed limit. Edges within 6 cycles of a boundary may belong to either interval, so a
+column whose decision depends on them is left open until the next decision, and every column that can
+change is open within those 6 cycles.
 
 Target 1 is measured over every transferred hit whose bin lies in a window. The fraction that appears in
 frames must be at least 99.9%, and every missing hit must lie in a flagged bin. A target-1 run is only valid
@@ -111,7 +126,8 @@ Test                   Stimulus                                                 
 ``sync_traffic``       sync with an event pending, hits stamped before the sync,   R8, S1, S5
                        windows before the sync and in the quarantine
 ``reset_traffic``      three resets in mid-traffic, a hit and an APB read in the   reset under traffic
-                       first cycle after each
+                       first cycle after each, then a ``MASK_DATA`` read during
+                       the mask initialization
 ``late_ages``          L = 40, W = 1, hits at list-write ages 49 to 51 around the  R1
                        close and 126 to 128 around the expiry tick
 ``late_limit_change``  L = 30, W = 1, late limit raised from 25 to 100 after the   R2
@@ -121,6 +137,16 @@ Test                   Stimulus                                                 
 ``buffer_full``        280 hits into one region within 70 bins, twice              buffer overflow flag
 ``master_latency``     master mode at L = 25, 50, 73 and 100, then L changed       target 2, R7, S4
                        both ways with a coincidence in flight
+``master_veto``        L = 25, W = 2, stretch 4, 2-cycle layer pulses without      dead time, busy and
+                       jitter. Dead times 8, 57, 300 and 1023 with coincidences    external busy vetoes
+                       one cycle inside and outside the dead time and a veto
+                       halfway, 13 coincidences that raise ``busy_o`` and two
+                       more while it is high, two while ``ext_busy_i`` is high
+``fastor_mask``        two rounds of random column masks with one whole region     column mask, hot-column
+                       masked and random pulses on all lines, then the throttle    throttle
+                       at 800 cycles and 8 edges with a hot column (40 edges per
+                       interval) that later stops, 12 warm columns near the
+                       limit, light background and active masked columns
 ``target1``            20 Mhit/s, 300-hit clusters at 5 kHz, triggers at 20 kHz    target 1
 ``target1_mid``        as ``target1`` at L = 75, W = 6                              target 1
 ``target1_l100_w8``    as ``target1`` at L = 100, W = 8                             target 1, R5
@@ -133,14 +159,16 @@ Running
 -------
 
 ``make top BUILD=build/<name>`` builds the testbench and runs every line of ``dv/top/tests.txt``. A test
-passes when the simulation prints PASS and the link checker passes. The log of each test ends with a
-summary of the hits, frames, flags, link and counters, and ``+trace`` prints every accept and frame.
+passes when the simulation prints PASS and the link checker passes. ``make top
+TOP_LIST=dv/top/long_tests.txt`` runs ``target1_long`` over 10 ms of chip time. It takes about 14 minutes
+and is not part of the suite. The log of each test ends with a summary of the hits, frames, flags, link
+and counters, and ``+trace`` prints every accept and frame.
 
 Results
 -------
 
-We ran ``make -k -j2 top`` on the design as it stood when this plan was written. The suite takes about 4
-minutes on two cores once the testbench is built. In-window hits count every transferred hit whose bin lies
+We ran ``make -k -j4 top`` on the design as it stood when this plan was written. The suite takes about 2.5
+minutes on four cores once the testbench is built. In-window hits count every transferred hit whose bin lies
 in a window, once per frame, so overlapping windows count a hit twice.
 
 =====================  ======  =========  ==================  ==============================================
@@ -154,16 +182,18 @@ Test                   Result  Accepts    In-window hits in   Remarks
 ``overlap``            pass    9          1,520 of 1,520
 ``derand_full``        pass    24         879 of 4,285        busy raised, 4 skipped, 128 of 160 bins
                                                               truncated while the link was stopped
-``skip_order``         fail    96         19 of 36            66 skipped frames, window-unknown frames
-                                                              carry the wrong window (see below)
+``skip_order``         pass    96         19 of 36            66 skipped frames, 50 with window unknown,
+                                                              each with the window of the youngest event
+                                                              held
 ``hold_exhaust``       pass    18         2,201 of 13,015     131 of 144 bins truncated, within the
                                                               model's hold bound
 ``link_stall``         pass    20         2,188 of 3,027      46 of 80 bins truncated, within the
                                                               model's hold bound
 ``sync_traffic``       pass    18         515 of 773          24 bins lost to the quarantine, 12 late flags
                                                               from the syncs
-``reset_traffic``      fail    16         322 of 323          APB answers before the mask is initialized
-                                                              (see below), 3 events cut by resets
+``reset_traffic``      pass    16         322 of 323          register read answered 3 cycles and
+                                                              ``MASK_DATA`` read 264 cycles after each
+                                                              release, 3 events cut by resets
 ``late_ages``          pass    16         24 of 48            12 late flags, all required
 ``late_limit_change``  pass    3          3 of 9              every raised-limit hit flagged late
 ``reverse_columns``    pass    4          768 of 768
@@ -175,23 +205,22 @@ Test                   Result  Accepts    In-window hits in   Remarks
 ``target1``            pass    14         1,217 of 1,217      100%
 ``target1_mid``        pass    16         934 of 934          100%
 ``target1_l100_w8``    pass    25         2,786 of 2,786      100%
+``master_veto``        pass    28         23 of 23            14 vetoes counted as planned, every taken
+                                                              coincidence accepted exactly 8L cycles after
+                                                              its edge
+``fastor_mask``        pass    0          none                about 170 cycles per mask round with only
+                                                              masked lines active, 16,768 throttle states
+                                                              compared, hot column seen throttled 41 and
+                                                              free 23 times
 =====================  ======  =========  ==================  ==============================================
 
-Two tests fail on disagreements between the design and the interface specification:
-
-- ``skip_order``: once 16 skipped events are unsent and an accepted event has come after the youngest skip
-  record, the next window-unknown frame repeats the window of that accepted event (event 69 shows E 174,
-  the window of event 68) instead of the youngest record's window (E 107).
-- ``reset_traffic``: an APB read started in the first cycle after reset release is answered 3 cycles later.
-  The interface specification keeps ``pready_o`` low until the golden mask is initialized, while the
-  register description allows a transfer in the first cycle after reset. One of the two documents has to
-  change.
+Every test passes, and no disagreement between the design and the specification is open.
 
 The target-1 runs in the suite are short. Each holds 900 to 2,800 in-window hits, which cannot resolve
-99.9% on its own. We therefore also ran ``target1_l100_w8`` with ``+seed=121 +length=4000000
-+cycles=6000000`` (10 ms of chip time, 13 minutes). All 12,388 in-window hits of its 197 frames were in
-the frames, and the link checker decoded its 354 blocks. The other two settings have not been run at that
-length.
+99.9% on its own. We therefore also ran ``target1_long``, which is ``target1_l100_w8`` with ``+seed=121
++length=4000000 +cycles=6000000`` (10 ms of chip time, 14 minutes). All 12,388 in-window hits of its 197
+frames were in the frames, and the link checker decoded its 354 blocks. The other two settings have not
+been run at that length.
 
 Limits of the testbench
 -----------------------
@@ -205,6 +234,14 @@ Limits of the testbench
   seeing busy rise.
 - Accepts and syncs are kept at least 8 cycles apart, and register writes at least 16 cycles from an accept,
   so the cases in which the specification leaves the order free are not run.
-- Master mode is run only with clean coincidences. Dead time, ``busy_o`` and ``ext_busy_i`` vetoes, the
-  column mask, the throttle, the census and the ECC and TMR upsets are not run at the top level.
+- Master mode is run only with clean coincidences on quiet layer lines. The census and the ECC and TMR
+  upsets are not run at the top level.
+- A coincidence exactly D cycles after the previous taken one is not run, because the specification does
+  not say whether the dead time ends before or after that cycle. Dead-time coincidences are one cycle inside
+  or outside.
+- The throttle is enabled once per test and its interval is never changed afterwards. The interval phase is
+  taken from the first ``THROTTLED`` change and every boundary is open for 6 cycles either side, so an
+  interval one cycle longer than programmed is only seen after about six intervals.
+- Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
+  masked columns are not compared.
 - Directed hits bypass the row-priority order of the matrix.

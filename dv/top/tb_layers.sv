@@ -13,6 +13,8 @@ module tb_layers
   longint cycle;
   real noise_rate;  // pulses per cycle on each line
   int jitter = 2;
+  int width_low = 4;  // pulse length in cycles
+  int width_high = 12;
   int cable_delay[NumLayers];
   longint rise_at[NumLayers][$];
   longint fall_at[NumLayers];
@@ -26,6 +28,12 @@ module tb_layers
 
   function automatic void seed(longint value);
     rng = new(value);
+  endfunction
+
+  function automatic void set_shape(int low, int high, int jitter_cycles);
+    width_low  = low;
+    width_high = high;
+    jitter     = jitter_cycles;
   endfunction
 
   function automatic void set_noise(real pulses_per_second);
@@ -57,7 +65,7 @@ module tb_layers
       if (rise_at[l].size() > 0 && rise_at[l][0] <= cycle) begin
         void'(rise_at[l].pop_front());
         if (fall_at[l] <= cycle) pulses++;
-        fall_at[l] = cycle + rng.range(4, 12);
+        fall_at[l] = cycle + rng.range(width_low, width_high);
       end
       layer_or_o[l] <= cycle < fall_at[l];
     end

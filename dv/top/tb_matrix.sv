@@ -168,6 +168,15 @@ module tb_matrix
     directed[region].push_back(item);
   endfunction
 
+  // Raises a column fast-OR line for width cycles from the next clock edge, without a hit.
+  function automatic void pulse(int col, int width);
+    if (col_or_until[col] < cycle + 1 + width) col_or_until[col] = cycle + 1 + width;
+  endfunction
+
+  function automatic bit col_or_busy(int col);
+    return col_or_until[col] > cycle;
+  endfunction
+
   function automatic void set_golden(int col, int row, bit value);
     golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
     golden_changed[col/RegionCols][col%RegionCols] = cycle;

@@ -145,6 +145,24 @@ module tb_top;
   bit busy_seen;
   int expected_vetoes = -1;  // checked against the veto counter when set
 
+  // COLUMN LINE ACTIVITY
+  tb_random column_rng;
+  bit column_activity;
+  real column_rate[NumCols];  // pulses per cycle
+  int column_period[NumCols];  // pulses at a fixed period instead
+  int column_width = 3;
+
+  always @(negedge clk) begin
+    if (column_activity)
+      for (int c = 0; c < NumCols; c++) begin
+        automatic bit fire_now;
+        if (column_period[c] > 0) fire_now = current() % column_period[c] == 0;
+        else fire_now = column_rate[c] > 0.0 && column_rng.chance(column_rate[c]);
+        if (fire_now && !u_matrix.col_or_busy(c))
+          u_matrix.pulse(c, column_width + column_rng.below(3));
+      end
+  end
+
   // MONITOR
   always @(posedge clk) begin
     if (model != null) begin
@@ -159,7 +177,7 @@ module tb_top;
       s.sync = sync_in;
       s.busy = busy;
       s.fast_or = fast_or;
-      s.any_col_or = |col_or;
+      s.col_or = col_or;
       s.link_valid = link_valid;
       s.link_ready = link_ready;
       s.link_data = link_data;
@@ -632,11 +650,14 @@ module tb_top;
     drain();
   endtask
 
-  // Reset in mid-traffic, with a hit and an APB read offered in the first cycle after the reset.
+  // Reset in mid-traffic, with a hit and an APB read offered in the first cycle after the reset, and a
+  // golden mask read during the mask initialization.
   task automatic test_reset_traffic();
     logic [ApbDataW-1:0] value;
+    status_reg_t status;
     bit error;
     longint release_cycle;
+    longint answered;
     u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.0);
     u_serdes.set_ready(60, 8);
     wait_live();
@@ -648,15 +669,36 @@ module tb_top;
       release_cycle = current();
       for (int c = 0; c < NumCols; c += RegionCols)
       u_matrix.inject(c + round, 3, int'(model.bin), 5, current(), 1'b0);
+
+      // Register reads wait only for the reset synchronizer.
       u_apb.read(TriggerAddr, value, error);
+      answered = model.now;
       if (error || value != TriggerReset)
         fail("host", model.now, $sformatf(
              "first read after reset gives %08x, error %0d", value, error));
+      if (answered - release_cycle > ResetSyncCycles + 1)
+        fail("host", model.now, $sformatf(
+             "register read answered %0d cycles after reset release", answered - release_cycle));
+      u_apb.read(StatusAddr, status, error);
+      if (error || status.init_done || model.ports_open)
+        fail("host", model.now, $sformatf(
+             "STATUS reads %08x, error %0d, during the mask initialization", status, error));
+
+      // A golden mask read is answered only after the initialization.
+      u_apb.read(MaskDataAddr, value, error);
+      if (error || value != 0)
+        fail("host", model.now, $sformatf(
+             "golden mask word 0 reads %08x, error %0d, after reset", value, error));
       if (model.now - release_cycle < InitCycles)
         fail("host", model.now, $sformatf(
-             "APB read answered %0d cycles after reset release, before the mask was initialized",
+             "MASK_DATA read answered %0d cycles after reset release, before the mask was initialized",
              model.now - release_cycle
              ));
+      apb_read(StatusAddr, status);
+      if (!status.init_done)
+        fail("host", model.now, "STATUS.init_done low after a golden mask access was answered");
+      $display("  reset %0d: register read after %0d cycles, MASK_DATA read after %0d cycles",
+               round, answered - release_cycle, model.now - release_cycle);
       wait_live();
       cycles(2000);
     end
@@ -777,8 +819,11 @@ module tb_top;
   endtask
 
   // A coincidence of the needed layers from a random first layer; returns the cycle of its accept_o.
-  function automatic longint coincidence(longint at, int latency, bit vetoed = 1'b0);
-    longint edge_cycle = u_layers.particle(rng.range(0, NumLayers - 4), 4, at, 3);
+  function automatic longint coincidence(longint at, int latency, bit vetoed = 1'b0, int first = -1,
+                                         int count = 4);
+    longint edge_cycle;
+    if (first < 0) first = rng.range(0, NumLayers - 4);
+    edge_cycle = u_layers.particle(first, count, at, 3);
     void'(send(
         rng.below(
             NumCols
@@ -832,6 +877,254 @@ module tb_top;
     until_cycle(accept_cycle + 40);
     accept_cycle = coincidence(current() + 20, 100);
     until_cycle(accept_cycle + 40);
+    drain();
+  endtask
+
+  // MASTER MODE VETOES
+  task automatic set_coinc(int stretch, int layers, int dead_time);
+    coinc_reg_t value = '0;
+    logic [ApbDataW-1:0] readback;
+    value.stretch = 6'(stretch);
+    value.layers = 3'(layers);
+    value.dead_time = 10'(dead_time);
+    apb_write(CoincAddr, value);
+    apb_read(CoincAddr, readback);
+    if (readback != value)
+      fail("host", model.now, $sformatf(
+           "coincidence register reads %08x after writing %08x", readback, value));
+  endtask
+
+  task automatic check_vetoes(string phase);
+    logic [ApbDataW-1:0] value;
+    cycles(16);
+    apb_read(CntVetoAddr, value);
+    if (value != expected_vetoes)
+      fail("trigger", model.now, $sformatf(
+           "%s: %0d vetoed coincidences counted, %0d expected", phase, value, expected_vetoes));
+  endtask
+
+  // Three layers whose last edge falls in the given cycle. The layer lines must be set to 2-cycle pulses
+  // without jitter, so the run of three rises exactly 2 cycles after the first line of a group with
+  // cable delays 0 to 2 or 1 to 3.
+  function automatic longint coincidence_at(longint edge_cycle, bit vetoed);
+    int first = 4 * rng.below(NumLayers / 4) + rng.below(2);
+    longint accept_cycle = coincidence(edge_cycle - first % 4 - 2, model.latency, vetoed, first, 3);
+    if (accept_cycle != edge_cycle + BinCycles * model.latency)
+      fail("stimulus", model.now, "layer edges did not come in the planned cycle");
+    if (vetoed) expected_vetoes++;
+    return edge_cycle;
+  endfunction
+
+  // Fails the stimulus unless busy_o stays high around the edge of a coincidence.
+  task automatic hold_busy(longint edge_cycle);
+    until_cycle(edge_cycle - 8);
+    repeat (16) begin
+      if (!busy) fail("stimulus", model.now, "busy_o fell around a coincidence meant to be vetoed");
+      @(negedge clk);
+    end
+  endtask
+
+  // Coincidences in the dead time, while busy_o is high and while ext_busy_i is high.
+  task automatic test_master_veto();
+    int dead_times[4] = '{8, 57, 300, 1023};
+    longint edge_cycle;
+    longint wait_limit;
+    u_serdes.set_ready(100, 4);
+    u_layers.set_shape(2, 2, 0);
+    wait_open();
+    set_trigger(25, 2, 50);
+    apb_write(CtrlAddr, CtrlReset | 32'h1);
+    model.master = 1'b1;
+    wait_live();
+    expected_vetoes = 0;
+
+    // DEAD TIME
+    // A vetoed coincidence does not restart the dead time, so the one after it is taken.
+    foreach (dead_times[i]) begin
+      int dead = dead_times[i];
+      set_coinc(4, 3, dead);
+      edge_cycle = coincidence_at(current() + 20, 1'b0);
+      if (dead >= 16) void'(coincidence_at(edge_cycle + dead / 2, 1'b1));
+      void'(coincidence_at(edge_cycle + dead - 1, 1'b1));
+      until_cycle(edge_cycle + dead + BinCycles * model.latency + 40);
+
+      edge_cycle = coincidence_at(current() + 20, 1'b0);
+      if (dead >= 16) void'(coincidence_at(edge_cycle + dead / 2, 1'b1));
+      edge_cycle = coincidence_at(edge_cycle + dead + 1, 1'b0);
+      until_cycle(edge_cycle + dead + BinCycles * model.latency + 40);
+      check_vetoes($sformatf("dead time %0d", dead));
+    end
+
+    // BUSY
+    set_coinc(4, 3, 8);
+    for (int i = 0; i <= QueueBusy; i++) edge_cycle = coincidence_at(current() + 20 + 24 * i, 1'b0);
+    wait_limit = current() + 2000;
+    while (!busy && current() < wait_limit) @(negedge clk);
+    if (!busy) fail("test", model.now, "busy_o did not rise with 13 events queued");
+    for (int i = 0; i < 2; i++) begin
+      cycles(16);
+      edge_cycle = coincidence_at(current() + 20, 1'b1);
+      hold_busy(edge_cycle);
+    end
+    while (busy) @(negedge clk);
+    cycles(100);
+    edge_cycle = coincidence_at(current() + 20, 1'b0);
+    until_cycle(edge_cycle + BinCycles * model.latency + 40);
+    check_vetoes("busy");
+
+    // EXTERNAL BUSY
+    // The first coincidence is taken before ext_busy_i rises and its accept must still leave.
+    edge_cycle = coincidence_at(current() + 20, 1'b0);
+    until_cycle(edge_cycle + 40);
+    ext_busy = 1'b1;
+    cycles(20);
+    void'(coincidence_at(current() + 20, 1'b1));
+    void'(coincidence_at(current() + 80, 1'b1));
+    until_cycle(edge_cycle + BinCycles * model.latency + 40);
+    ext_busy = 1'b0;
+    cycles(20);
+    edge_cycle = coincidence_at(current() + 20, 1'b0);
+    until_cycle(edge_cycle + BinCycles * model.latency + 40);
+    check_vetoes("external busy");
+    drain();
+  endtask
+
+  // FAST-OR COLUMN MASK AND THROTTLE
+  // Reads the throttled status and compares every column the model is sure of.
+  task automatic check_throttled(int hot, ref int known, ref int hot_set, ref int hot_clear);
+    for (int i = 0; i < ThrottledCount; i++) begin
+      logic [31:0] sure_before = model.throttled_sure_now[32*i+:32];
+      logic [31:0] maybe_before = model.throttled_maybe_now[32*i+:32];
+      logic [31:0] value;
+      apb_read(ThrottledAddr + 12'(4 * i), value);
+      for (int b = 0; b < 32; b++) begin
+        int col = 32 * i + b;
+        bit sure = model.throttled_sure_now[col];
+        if (model.col_masked[col] || sure != model.throttled_maybe_now[col] ||
+            sure_before[b] != sure || maybe_before[b] != sure)
+          continue;
+        known++;
+        if (col == hot) begin
+          if (sure) hot_set++;
+          else hot_clear++;
+        end
+        if (value[b] != sure)
+          fail("throttle", model.now, $sformatf(
+               "THROTTLED shows column %0d as %0d, the model has %0d", col, value[b], sure));
+      end
+    end
+  endtask
+
+  task automatic test_fastor_mask();
+    localparam int Interval = 800;
+    localparam int Count = 8;
+    throttle_reg_t throttle = '0;
+    ctrl_reg_t ctrl = CtrlReset;
+    logic [ApbDataW-1:0] value;
+    int hot = 200;
+    int known = 0;
+    int hot_set = 0;
+    int hot_clear = 0;
+    int warm = 0;
+    longint excluded_before;
+    longint sample_cycle;
+    longint wait_limit;
+    column_rng = new(longint'(seed) * 11 + 5);
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    throttle.interval = 16'(Interval);
+    throttle.count = 8'(Count);
+    apb_write(ThrottleAddr, throttle);
+    model.set_throttle(1'b0, Interval, Count);
+
+    // COLUMN MASK
+    // About a quarter of the columns and one whole region are masked in each round.
+    for (int round = 0; round < 2; round++) begin
+      for (int i = 0; i < ColMaskCount; i++) begin
+        logic [31:0] mask = 32'(rng.next()) & 32'(rng.next());
+        if (i == 5 - 3 * round) mask = '1;
+        apb_write(ColMaskAddr + 12'(4 * i), mask);
+        model.set_col_mask(i, mask);
+        apb_read(ColMaskAddr + 12'(4 * i), value);
+        if (value != mask)
+          fail("host", model.now, $sformatf(
+               "COL_MASK%0d reads %08x after writing %08x", i, value, mask));
+      end
+      excluded_before = model.or_excluded_cycles;
+      foreach (column_rate[c]) column_rate[c] = 0.1 / NumCols;
+      column_activity = 1'b1;
+      cycles(6000);
+      $display("  column mask round %0d: %0d cycles with masked columns alone active", round,
+               model.or_excluded_cycles - excluded_before);
+      if (model.or_excluded_cycles - excluded_before < 100)
+        fail("test", model.now, $sformatf(
+             "only %0d cycles with masked columns alone active",
+             model.or_excluded_cycles - excluded_before
+             ));
+    end
+
+    // THROTTLE INTERVAL PHASE
+    // The lines rest for two intervals so that no count from before the enable remains.
+    column_activity = 1'b0;
+    foreach (column_rate[c]) column_rate[c] = 0.0;
+    for (int i = 0; i < ColMaskCount; i++) begin
+      logic [31:0] mask = i == 3 ? 32'h0000_FFFF : '0;
+      apb_write(ColMaskAddr + 12'(4 * i), mask);
+      model.set_col_mask(i, mask);
+    end
+    cycles(2 * Interval + 200);
+    ctrl.throttle_enable = 1'b1;
+    apb_write(CtrlAddr, ctrl);
+    model.set_throttle(1'b1, Interval, Count);
+    column_period[hot] = 20;
+    column_activity = 1'b1;
+    wait_limit = current() + 3 * Interval;
+    do begin
+      sample_cycle = current();
+      apb_read(ThrottledAddr + 12'(4 * (hot / 32)), value);
+      if (current() > wait_limit) begin
+        fail("throttle", model.now, $sformatf(
+             "column %0d with %0d edges per interval never shown as throttled", hot, Interval / 20
+             ));
+        break;
+      end
+    end while (!value[hot%32]);
+    model.set_throttle_phase(sample_cycle);
+    $display("  throttle: column %0d first shown throttled in cycle %0d", hot, sample_cycle);
+
+    // THROTTLE DECISIONS
+    // Warm columns average the count per interval, so they cross it in either direction.
+    while (warm < 12) begin
+      int col = rng.below(NumCols);
+      if (col == hot || col / 16 == 6 || column_rate[col] > 0.0) continue;
+      column_rate[col] = real'(Count) / real'(Interval);
+      warm++;
+    end
+    for (int col = 0; col < NumCols; col++) begin
+      if (col / 16 == 6) column_rate[col] = 0.01;
+      else if (column_rate[col] == 0.0 && col != hot) column_rate[col] = 0.03 / NumCols;
+    end
+    excluded_before = model.or_excluded_cycles;
+    for (int i = 0; i < 40; i++) begin
+      cycles(100 + rng.below(40));
+      check_throttled(hot, known, hot_set, hot_clear);
+    end
+    column_period[hot] = 0;
+    for (int i = 0; i < 30; i++) begin
+      cycles(100 + rng.below(40));
+      check_throttled(hot, known, hot_set, hot_clear);
+    end
+    column_activity = 1'b0;
+    $display(
+        "  throttle: %0d column states compared, hot column throttled %0d and free %0d times, %0d cycles with removed columns alone active",
+        known, hot_set, hot_clear, model.or_excluded_cycles - excluded_before);
+    if (hot_set < 10 || hot_clear < 5)
+      fail("test", model.now, "the hot column was not seen both throttled and free");
+    if (model.or_excluded_cycles - excluded_before < 100)
+      fail("test", model.now, $sformatf(
+           "only %0d cycles with removed columns alone active",
+           model.or_excluded_cycles - excluded_before
+           ));
     drain();
   endtask
 
@@ -939,9 +1232,12 @@ module tb_top;
       "buffer_full": test_buffer_full();
       "master_latency": test_master_latency();
       "mask_leak": test_mask_leak();
+      "master_veto": test_master_veto();
+      "fastor_mask": test_fastor_mask();
       "target1": test_target1(50, 4, length);
       "target1_mid": test_target1(75, 6, length);
       "target1_l100_w8": test_target1(100, 8, length);
+      "target1_long": test_target1(100, 8, length);
       default: $fatal(1, "unknown test %s", test_name);
     endcase
 

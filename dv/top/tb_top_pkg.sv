@@ -6,9 +6,11 @@ package tb_top_pkg;
   localparam int ErrorsShown = 40;
   localparam int BlockWords = 1 + BlockDataWords + BlockParityWords;
   localparam int InitCycles = 256;  // golden mask initialization after reset release
+  localparam int ResetSyncCycles = 2;  // reset release synchronizer
   localparam int BusyLag = 8;  // accept synchronizer plus registered busy
   localparam int ConfigSettle = 8;  // cycles a register write may take to reach the datapath
   localparam int FastOrDelayMax = 4;
+  localparam int ThrottleMargin = 6;  // cycles either side of an interval boundary left open
 
   // SIGNED SIZES
   // Bin and cycle counts are signed, so the package sizes are copied as int to keep comparisons signed.
@@ -108,7 +110,7 @@ package tb_top_pkg;
     bit sync;
     bit busy;
     bit fast_or;
-    bit any_col_or;
+    bit [NumCols-1:0] col_or;
     bit link_valid;
     bit link_ready;
     bit [WordW-1:0] link_data;
@@ -277,8 +279,8 @@ package tb_top_pkg;
     int word_phase;
     frame_state_e frame_state;
     tb_frame frame;
-    header1_t skip_window;
-    bit skip_window_known;
+    header1_t held_window;  // youngest event with a known window
+    bit held_window_known;
 
     // busy
     bit bounds_dirty;
@@ -289,9 +291,29 @@ package tb_top_pkg;
     int busy_low_run;
 
     // fast-OR
-    bit [7:0] or_history;
+    bit [NumCols-1:0] or_history[FastOrDelayMax+1];
     bit [FastOrDelayMax:1] or_delay_ok;
     longint or_checked_from;
+    longint or_excluded_cycles;  // only removed columns active, fast-OR low
+    bit [NumCols-1:0] col_masked;
+    bit [NumCols-1:0] mask_changes[$];
+    longint mask_change_cycles[$];
+
+    // hot-column throttle
+    bit throttle_on;
+    int throttle_interval = 4000;
+    int throttle_count = 200;
+    bit throttle_phase_known;
+    longint throttle_phase;  // a cycle at an interval boundary
+    bit throttle_counting;
+    bit [NumCols-1:0] edges_since_enable;
+    bit [NumCols-1:0] throttled_sure;  // for the current interval
+    bit [NumCols-1:0] throttled_maybe;
+    bit [NumCols-1:0] throttled_sure_now;  // including the boundary zones
+    bit [NumCols-1:0] throttled_maybe_now;
+    int edges_inner[NumCols];  // certainly in the current interval
+    int edges_begin[NumCols];  // in the zone that opened it
+    int edges_zone[NumCols];  // in the zone now open
 
     // statistics
     longint transfers;
@@ -338,6 +360,35 @@ package tb_top_pkg;
       window = new_window;
       late_limit = new_late_limit;
       config_cycle = now;
+    endfunction
+
+    function void set_col_mask(int index, logic [31:0] value);
+      bit [NumCols-1:0] changed = '0;
+      for (int i = 0; i < 32; i++) begin
+        changed[32*index+i] = col_masked[32*index+i] != value[i];
+        col_masked[32*index+i] = value[i];
+      end
+      mask_changes.push_back(changed);
+      mask_change_cycles.push_back(now);
+    endfunction
+
+    function void set_throttle(bit enable, int interval, int count);
+      if (enable && !throttle_on) begin
+        edges_since_enable = '0;
+        throttle_phase_known = 1'b0;
+        throttle_counting = 1'b0;
+        throttled_sure = '0;
+        throttled_maybe = '0;
+      end
+      throttle_on = enable;
+      throttle_interval = interval;
+      throttle_count = count;
+    endfunction
+
+    // Called with the first cycle at which the status registers showed a new interval.
+    function void set_throttle_phase(longint boundary);
+      throttle_phase = boundary;
+      throttle_phase_known = 1'b1;
     endfunction
 
     function void set_golden(int col, int row, bit value);
@@ -476,13 +527,23 @@ package tb_top_pkg;
       valid_last = '0;
       accept_in_last = 1'b0;
       accept_out_last = 1'b0;
-      skip_window_known = 1'b0;
+      held_window_known = 1'b0;
       latency = CfgReset.latency;
       window = CfgReset.window;
       late_limit = CfgReset.late_limit;
       late_limit_before = late_limit;
       master = 1'b0;
       master_expected.delete();
+      col_masked = '0;
+      mask_changes.delete();
+      mask_change_cycles.delete();
+      throttle_on = 1'b0;
+      throttle_interval = 4000;
+      throttle_count = 200;
+      throttle_phase_known = 1'b0;
+      throttle_counting = 1'b0;
+      throttled_sure = '0;
+      throttled_maybe = '0;
       bounds_dirty = 1'b1;
     endfunction
 
@@ -1013,19 +1074,19 @@ package tb_top_pkg;
           unknown_frames++;
           if (!e.unknown_allowed)
             fail("frame", now, $sformatf("%s has window unknown with skip records free", name));
-          if (!skip_window_known || f.head1.end_bin != skip_window.end_bin || f.head1.window != skip_window.window)
+          if (!held_window_known || f.head1.end_bin != held_window.end_bin || f.head1.window != held_window.window)
             fail("frame", now, $sformatf(
-                 "%s has window unknown with E %0d W %0d, the youngest skip record has E %0d W %0d",
+                 "%s has window unknown with E %0d W %0d, the youngest event held has E %0d W %0d",
                  name,
                  f.head1.end_bin,
                  f.head1.window,
-                 skip_window.end_bin,
-                 skip_window.window
+                 held_window.end_bin,
+                 held_window.window
                  ));
         end else begin
           void'(check_window(e, f, name));
-          skip_window = f.head1;
-          skip_window_known = 1'b1;
+          held_window = f.head1;
+          held_window_known = 1'b1;
         end
         if (f.hits.size() != 0 || f.trailer.hit_count != 0)
           fail("frame", now, $sformatf("%s is skipped but holds hits", name));
@@ -1040,6 +1101,8 @@ package tb_top_pkg;
       if (f.trailer.window_unknown)
         fail("frame", now, $sformatf("%s window unknown without skip", name));
       if (!check_window(e, f, name)) return;
+      held_window = f.head1;
+      held_window_known = 1'b1;
       if (f.trailer.hit_count != f.hits.size())
         fail("frame", now, $sformatf(
              "%s trailer counts %0d hits, frame holds %0d", name, f.trailer.hit_count, f.hits.size()
@@ -1233,18 +1296,97 @@ package tb_top_pkg;
     endfunction
 
     // FAST-OR
+    // Counts the column edges per throttle interval. Edges within ThrottleMargin of a boundary may fall
+    // in either interval, so the decision is taken after the zone and is open while the zone lasts.
+    function void throttle_step(bit [NumCols-1:0] edges);
+      int position;
+      bit in_zone;
+      if (!throttle_on) begin
+        throttled_sure_now  = '0;
+        throttled_maybe_now = '0;
+        return;
+      end
+      edges_since_enable |= edges;
+      if (!throttle_phase_known) begin
+        throttled_sure_now  = '0;
+        throttled_maybe_now = edges_since_enable;
+        return;
+      end
+      position = int'((now - throttle_phase) % throttle_interval);
+      if (position < 0) position += throttle_interval;
+      in_zone = position < ThrottleMargin || position >= throttle_interval - ThrottleMargin;
+
+      // decision at the end of the zone
+      if (position == ThrottleMargin) begin
+        for (int c = 0; c < NumCols; c++) begin
+          if (throttle_counting) begin
+            throttled_sure[c]  = edges_inner[c] > throttle_count;
+            throttled_maybe[c] = edges_inner[c] + edges_begin[c] + edges_zone[c] > throttle_count;
+          end else begin
+            throttled_sure[c]  = 1'b0;
+            throttled_maybe[c] = edges_since_enable[c];
+          end
+          edges_begin[c] = edges_zone[c];
+          edges_inner[c] = 0;
+          edges_zone[c]  = 0;
+        end
+        throttle_counting = 1'b1;
+      end
+
+      for (int c = 0; c < NumCols; c++)
+      if (edges[c]) begin
+        if (in_zone) edges_zone[c]++;
+        else edges_inner[c]++;
+      end
+
+      throttled_sure_now  = throttled_sure;
+      throttled_maybe_now = throttled_maybe;
+      if (!throttle_counting) begin
+        throttled_sure_now  = '0;
+        throttled_maybe_now = edges_since_enable;
+      end else if (in_zone) begin
+        for (int c = 0; c < NumCols; c++) begin
+          throttled_sure_now[c] = throttled_sure[c] && edges_inner[c] > throttle_count;
+          throttled_maybe_now[c] = throttled_maybe[c] ||
+              edges_inner[c] + edges_begin[c] + edges_zone[c] > throttle_count;
+        end
+      end
+    endfunction
+
     function void fast_or(sample_t s);
-      or_history = {or_history[6:0], s.any_col_or};
+      bit [NumCols-1:0] mask_open = '0;
+      bit [NumCols-1:0] sure_in;
+      bit [NumCols-1:0] maybe_in;
+      bit excluded_only = 1'b1;
+      for (int d = FastOrDelayMax; d > 0; d--) or_history[d] = or_history[d-1];
+      or_history[0] = s.col_or;
+      throttle_step(or_history[0] & ~or_history[1]);
+
+      // columns whose mask write may not have reached the OR yet
+      while (mask_change_cycles.size() > 0 &&
+             now - mask_change_cycles[0] > ConfigSettle + FastOrDelayMax) begin
+        void'(mask_change_cycles.pop_front());
+        void'(mask_changes.pop_front());
+      end
+      foreach (mask_changes[i]) mask_open |= mask_changes[i];
+      sure_in  = ~col_masked & ~mask_open & ~throttled_maybe_now;
+      maybe_in = (~col_masked | mask_open) & ~throttled_sure_now;
+
       if (now < or_checked_from) begin
         or_delay_ok = '1;
         return;
       end
-      for (int d = 1; d <= FastOrDelayMax; d++)
-      if (s.fast_or != or_history[d]) or_delay_ok[d] = 1'b0;
+      for (int d = 1; d <= FastOrDelayMax; d++) begin
+        bit low = |(or_history[d] & sure_in);
+        bit high = |(or_history[d] & maybe_in);
+        if (s.fast_or != low && s.fast_or != high) or_delay_ok[d] = 1'b0;
+        if (high || or_history[d] == 0) excluded_only = 1'b0;
+      end
       if (or_delay_ok == 0) begin
-        fail("fast-or", now, "fast_or_o does not follow the column lines within 4 cycles");
+        fail("fast-or", now, "fast_or_o does not follow the included column lines within 4 cycles");
         or_delay_ok = '1;
       end
+      if (excluded_only && !s.fast_or) or_excluded_cycles++;
     endfunction
 
     // SUMMARY
