@@ -19,48 +19,52 @@ module plt_ram_1p #(
   // The macros have no write mask, so narrow words are padded with zeros and the spare output
   // bits are dropped. A macro also drives rd_out on a write, and every user takes rdata_o only
   // in the cycle after its own read.
-  if ((Depth == 256) && (Width <= 32)) begin : g_ram_256x32
-    localparam int unsigned MacroW = 32;
-    logic [MacroW-1:0] macro_rdata;
+  localparam int unsigned MacroW =
+      ((Depth == 256) && (Width <= 32)) ? 32 :
+      ((Depth == 256) && (Width <= 64)) ? 64 :
+      ((Depth == 2048) && (Width <= 39)) ? 39 : 0;
 
-    fakeram7_256x32 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(addr_i),
-        .wd_in  (MacroW'(wdata_i)),
-        .rd_out (macro_rdata)
-    );
+  if (MacroW != 0) begin : g_macro
+    logic [MacroW-1:0] macro_wdata;
+    logic [MacroW-1:0] macro_rdata;
+    logic unused_rdata;
+
+    always_comb begin
+      macro_wdata = '0;
+      macro_wdata[Width-1:0] = wdata_i;
+    end
+
+    if (MacroW == 32) begin : g_256x32
+      fakeram7_256x32 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else if (MacroW == 64) begin : g_256x64
+      fakeram_256x64 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end else begin : g_2048x39
+      fakeram7_2048x39 u_macro (
+          .clk    (clk_i),
+          .ce_in  (req_i),
+          .we_in  (we_i),
+          .addr_in(addr_i),
+          .wd_in  (macro_wdata),
+          .rd_out (macro_rdata)
+      );
+    end
 
     assign rdata_o = macro_rdata[Width-1:0];
-  end else if ((Depth == 256) && (Width <= 64)) begin : g_ram_256x64
-    localparam int unsigned MacroW = 64;
-    logic [MacroW-1:0] macro_rdata;
-
-    fakeram_256x64 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(addr_i),
-        .wd_in  (MacroW'(wdata_i)),
-        .rd_out (macro_rdata)
-    );
-
-    assign rdata_o = macro_rdata[Width-1:0];
-  end else if ((Depth == 2048) && (Width <= 39)) begin : g_ram_2048x39
-    localparam int unsigned MacroW = 39;
-    logic [MacroW-1:0] macro_rdata;
-
-    fakeram7_2048x39 u_macro (
-        .clk    (clk_i),
-        .ce_in  (req_i),
-        .we_in  (we_i),
-        .addr_in(addr_i),
-        .wd_in  (MacroW'(wdata_i)),
-        .rd_out (macro_rdata)
-    );
-
-    assign rdata_o = macro_rdata[Width-1:0];
+    assign unused_rdata = ^macro_rdata;
   end else begin : g_flops
     // Small arrays, and the reduced sizes of the formal runs, stay in flops. An array that
     // fits no macro and exceeds the flow's memory limit stops synthesis there.

@@ -1,0 +1,39 @@
+# DESIGN
+# The Makefile sets PLT_ROOT to the repository and PLT_TOP to plt_top or to one unit.
+export DESIGN_NAME      = $(PLT_TOP)
+export DESIGN_NICKNAME  = $(PLT_TOP)
+export PLATFORM         = asap7
+
+export VERILOG_FILES        = $(addprefix $(PLT_ROOT)/,$(shell cat $(PLT_ROOT)/rtl/plt.f))
+export VERILOG_INCLUDE_DIRS = $(PLT_ROOT)/rtl
+export VERILOG_DEFINES      = -DSYNTHESIS
+export SDC_FILE             = $(PLT_ROOT)/syn/constraint.sdc
+
+# SYNTHESIS
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# RAM MACROS
+RAM_MACROS = fakeram7_256x32 fakeram_256x64 fakeram7_2048x39
+export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 35
+export PLACE_DENSITY    = 0.55
+export MACRO_PLACE_HALO = 2 2
+
+# The derandomizer macro is 166.6 um tall, so the plt_frame core is made tall and sparse
+# enough to hold it with its halo.
+ifeq ($(PLT_TOP),plt_frame)
+export CORE_UTILIZATION  = 20
+export CORE_ASPECT_RATIO = 2
+endif

@@ -1,0 +1,35 @@
+# CLOCK
+# One clock at 400 MHz. ASAP7 units are picoseconds.
+set clk_period 2500
+set clk_port [get_ports clk_i]
+create_clock -name clk -period $clk_period $clk_port
+
+# ASYNCHRONOUS INPUTS
+# These ports enter two-flop synchronizers, and which of them exist depends on the design. A unit
+# run takes its rst_ni from the reset synchronizer of plt_top, so there the reset is timed like
+# any other input.
+set async_names {
+    plt_top      {rst_ni col_or_i* layer_or_i* accept_i sync_i ext_busy_i}
+    plt_trig     {col_or_i* layer_or_i* accept_i ext_busy_i}
+    plt_fastor   {col_or_i*}
+    plt_coinc    {layer_or_i*}
+    plt_timebase {sync_i}
+}
+set async_inputs {}
+if {[dict exists $async_names [current_design]]} {
+  set async_inputs [get_ports [dict get $async_names [current_design]]]
+}
+
+# PORT DELAYS
+# The matrix, the link, the host and the neighboring units all share the chip clock.
+set_input_delay -clock clk -max 600 [all_inputs -no_clocks]
+set_input_delay -clock clk -min 50 [all_inputs -no_clocks]
+set_output_delay -clock clk -max 600 [all_outputs]
+set_output_delay -clock clk -min 50 [all_outputs]
+
+if {[llength $async_inputs] > 0} {
+  set_false_path -from $async_inputs
+}
+
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 2 [all_outputs]
