@@ -58,7 +58,7 @@ creates a Python virtual environment in `build/venv` with reedsolo and galois, w
 | `make top` | the top-level tests |
 | `make mutants` | the mutant table in `mutants/table.csv` |
 | `make synth` | ASAP7 synthesis of the full design and static timing at the slow corner |
-| `make pnr PNR_UNIT=<module>` | layout of one unit with the stock OpenROAD flow |
+| `make pnr PNR_UNIT=<module>` | layout of one unit with the stock OpenROAD flow, from one config and SDC, because the whole block is past 40,000 cells |
 
 ## Measured results
 
