@@ -116,8 +116,8 @@ Second review
      - Synthesis merges the three copies of a configuration bit into one flop, so one upset changes the
        configuration for good and is never counted.
      - high
-     - The copies and voters carry keep attributes, and the synthesis run counts three flops per
-       configuration bit.
+     - The copies and voters carry keep attributes, and the synthesis run counts three flops and three
+       voters per configuration bit. A register write still loads all copies from one voter.
      - ``unit-ctl``, ``make synth``
    * - S3
      - After a chip reset in mid-block, the receiver cannot find the block boundary because nothing marks

@@ -77,6 +77,7 @@ requirements.
 |---|---|---|
 | Line and branch coverage of the RTL | 99.3 % (877 of 883 points), every cover property hit | `make coverage` |
 | List conservation of the hit buffer at 16 entries and 8 bins | proved by 1-step k-induction (unbounded) | `make formal` |
+| Synthesis of the full design, slow corner, 2.5 ns, before placement | 613,142 cells, worst setup slack +1,102 ps, TNS 0 | `make synth` |
 | Mutants (30 one-line faults, `mutants/table.csv`) | 28 killed, 2 waived with reasons in `mutants/waived.csv` | `make mutants` |
 
 The census test of target 3 covers the first 64 columns to keep CI short. With the test parameter
@@ -89,13 +90,14 @@ continuous assignments, so the figure overstates how much combinational logic th
 Each line is a missed target, a weakness found by a test or by reading the design, or a check that is
 not run, with its reason.
 
-- Synthesis and timing of the full design: `make synth` has not completed in this session. The design is
-  about 500,000 cells, most of them the flops of the eight buffers (one `plt_buf` alone is about 58,000
-  cells), and the runs were stopped before Yosys had finished mapping. So there is no full-size timing
-  figure, and the 400 MHz clock is unverified for every unit except `plt_frame`.
-- The triplicated configuration keeps three sets of flops through Yosys synthesis, but the voter and
-  reload logic of the three copies is merged into one, because the slang front end does not honour the
-  keep attributes. A transient in that logic at a clock edge can therefore corrupt all three copies.
+- Synthesis and timing of the full design: `make synth` maps it to 613,142 cells, 72,073 flops and 19
+  RAM macros in about two hours, with a worst setup slack of +1,102 ps and no failing endpoint at the
+  slow corner. That figure is taken before placement, without wires, so it is not a sign-off number.
+  The worst paths run from the capture bin register into the buffers' next pointers through large
+  fanout trees.
+- All 369 configuration bits keep three flops and three separate voters after synthesis (checked by
+  `make synth`). A register write loads every copy from voter 0 for the fields it does not change, so a
+  glitch in voter 0 in that cycle reaches all three copies.
 - Layout: only `plt_frame` has been laid out (`make pnr PNR_UNIT=plt_frame`). It routed with no unrouted
   net and no router DRC violation, with setup and hold slack of +776 ps and +73 ps at the slow corner
   and +1,059 ps and +13 ps at the fast corner, at 2.5 ns. The synthesized netlist has not been run in a
