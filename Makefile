@@ -5,11 +5,12 @@ BUILD      ?= build
 RTL_F      := rtl/plt.f
 RTL        := $(shell cat $(RTL_F))
 VERILATOR  ?= verilator
-VFLAGS     := --binary -j 0 --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
+VJOBS      ?= 0
+VFLAGS     := --binary -j $(VJOBS) --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
               -Irtl -Idv -O2 --error-limit 20
 SIMFLAGS   := +verilator+rand+reset+2 +verilator+seed+7
 UNITS      := $(notdir $(wildcard dv/unit/*))
-VENV       := $(BUILD)/venv
+VENV       := $(abspath $(BUILD))/venv
 PYTHON     := $(VENV)/bin/python
 
 .PHONY: all lint test elab unit top clean synth pnr mutants formal $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
@@ -42,7 +43,7 @@ $(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$* -o sim --top-module tb_$* \
 	  -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
-	cd $(BUILD)/unit/$* && PATH=$(CURDIR)/$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
+	cd $(BUILD)/unit/$* && PATH=$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
 
 # TOP-LEVEL TESTS
 # A line of dv/top/tests.txt is "name plusargs". A line that also carries "# known:" is a listed
@@ -62,7 +63,7 @@ $(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/top/sim $(PYTHON)
 	known=$$(awk -v name=$* '$$1 == name && /# known:/' $(TOP_LIST)); \
 	cd $(BUILD)/top; \
 	if ./sim $(SIMFLAGS) +test=$* $$args > $*.log 2>&1 \
-	   && $(CURDIR)/$(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
 	  echo "PASS $*"; \
 	elif [ -n "$$known" ]; then \
 	  echo "KNOWN FAIL $* (a listed known issue, see README)"; \
@@ -104,7 +105,7 @@ $(addprefix coverage-unit_,$(UNITS)): coverage-unit_%: $(COV_DIR)/unit/%/sim $(P
 	@mkdir -p $(COV_DATA)
 	@rm -f $(COV_DATA)/unit_$*.*
 	@cd $(COV_DIR)/unit/$*; \
-	if PATH=$(CURDIR)/$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$* \
+	if PATH=$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$* \
 	     +verilator+coverage+file+$(COV_DATA)/unit_$*.dat > sim.log 2>&1; then \
 	  echo "PASS unit $*"; \
 	else \
@@ -120,7 +121,7 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 	cd $(COV_DIR)/top; \
 	if ./sim $(SIMFLAGS) +test=$* $$args +verilator+coverage+file+$(COV_DATA)/top_$*.dat \
 	     > $*.log 2>&1 \
-	   && $(CURDIR)/$(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py $*.link >> $*.log 2>&1; then \
 	  echo "PASS top $*"; \
 	elif [ -n "$$known" ]; then \
 	  echo "KNOWN FAIL top $* (a listed known issue, no coverage data)"; \
@@ -134,7 +135,7 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # List conservation of the hit buffer at 16 entries and 8 bins, proved by 1-step k-induction.
 formal:
 	@mkdir -p $(BUILD)/formal
-	cd formal/buf && sby -f -d $(CURDIR)/$(BUILD)/formal/buf buf.sby
+	cd formal/buf && sby -f -d $(abspath $(BUILD))/formal/buf buf.sby
 
 # MUTANTS
 mutants: $(PYTHON)
@@ -143,7 +144,7 @@ mutants: $(PYTHON)
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR). make pnr lays out one unit
 # (PNR_UNIT), because the whole block is past 40,000 cells.
-SYN_DIR   := $(CURDIR)/$(BUILD)/synth
+SYN_DIR   := $(abspath $(BUILD))/synth
 PNR_UNIT  ?= plt_frame
 NUM_CORES ?= 4
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \

@@ -1195,6 +1195,10 @@ module tb_top;
            "%.4f%% of in-window hits in frames, target 99.9%%", 100.0 * model.target_fraction()));
   endtask
 
+  // FURTHER TESTS
+  `include "tests_trigger.svh"
+  `include "tests_control.svh"
+
   // MAIN
   initial begin
     longint length;
@@ -1238,7 +1242,12 @@ module tb_top;
       "target1_mid": test_target1(75, 6, length);
       "target1_l100_w8": test_target1(100, 8, length);
       "target1_long": test_target1(100, 8, length);
-      default: $fatal(1, "unknown test %s", test_name);
+      default: begin
+        bit found = 1'b0;
+        run_trigger_test(test_name, length, found);
+        if (!found) run_control_test(test_name, length, found);
+        if (!found) $fatal(1, "unknown test %s", test_name);
+      end
     endcase
 
     model.report(test_name);

@@ -1,0 +1,7 @@
+  // TRIGGER TESTS
+  task automatic run_trigger_test(string name, longint length, output bit found);
+    found = 1'b1;
+    case (name)
+      default: found = 1'b0;
+    endcase
+  endtask
