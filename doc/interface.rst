@@ -216,6 +216,10 @@ polynomial x^8+x^4+x^3+x^2+1, generator roots alpha^0 to alpha^15, alpha = 2. Th
 of the 59 data words, each word most significant byte first, and the 16 parity bytes follow in the same
 byte order. The marker is outside the code.
 
+The encoder's constant multipliers are polynomial-basis products reduced by the field pentanomial, as in
+Sections 3.2 and 3.3 (irreducible polynomials and polynomial basis multiplication over GF(2^m)) of "Novel
+Implementation of Finite Field Multipliers over GF(2m) for Emerging Cryptographic Applications".
+
 A block starts only when a frame word is ready to send. Once started it is completed, and a data slot for
 which no frame word is ready carries a pad word. Pad words can fall anywhere between frame words, and the
 receiver drops them.

@@ -18,10 +18,10 @@ module plt_gf256
   endfunction
 
   // PRODUCT MATRIX
-  // Polynomial basis {alpha^7, ..., alpha^0} as in Section 2 of "Revisiting Finite Field
-  // Multiplication Using Dickson Bases" (Ansari and Hasan). Column j holds Constant * alpha^j.
-  // Each step to the next column is a shift and a conditional XOR of the pentanomial, the
-  // reduction step of the serial polynomial-basis multiplier compared in its Section 4 (Table 2).
+  // Polynomial-basis multiplication reduced by the field pentanomial, after Sections 3.2 and 3.3
+  // of "Novel Implementation of Finite Field Multipliers over GF(2m) for Emerging Cryptographic
+  // Applications". Column j holds Constant * alpha^j, and each step to the next column is a shift
+  // with a conditional XOR of the pentanomial.
   function automatic gf_matrix_t product_matrix(logic [7:0] multiplier);
     gf_matrix_t matrix;
     logic [7:0] column;
