@@ -1,5 +1,10 @@
 #!/usr/bin/env python3
-"""Draw the mutant table once: lines picked with shuf, one fault per line from a fixed operator list."""
+"""Draw the mutant table: lines picked with shuf, one fault per line from a fixed operator list.
+
+With no argument the first draw is made. --relocate moves each row to the line that now holds its old
+text and drops a row whose line is gone, logging it in mutants/removed.csv. --refill then draws new rows,
+on lines not yet in the table, until the table holds 30 again.
+"""
 import csv
 import random
 import re
@@ -86,28 +91,27 @@ def candidates(path):
     return rows
 
 
-def main():
-    root = Path(__file__).resolve().parent.parent
-    table = root / "mutants" / "table.csv"
-    if table.exists():
-        sys.exit("mutants/table.csv exists; the draw is done once, later draws only add rows")
+def draw(root, count_per_kind, seed, taken):
     pool = {"control": [], "data": []}
     for name in UNIT_TESTS:
         path = root / "rtl" / name
         if not path.exists():
             sys.exit(f"missing unit file {name}")
         for row in candidates(path):
-            pool[row[2]].append(row)
-    rng = random.Random(SEED)
+            if (row[0], row[1]) not in taken:
+                pool[row[2]].append(row)
+    rng = random.Random(seed)
     chosen = []
     for kind in ("control", "data"):
+        if count_per_kind[kind] == 0:
+            continue
         listing = root / "build" / f"mutant_pool_{kind}.txt"
         listing.parent.mkdir(parents=True, exist_ok=True)
         listing.write_text("".join(f"{f}:{n}\n" for f, n, _ in pool[kind]))
         seed_file = root / "build" / "mutant_seed.bin"
-        seed_file.write_bytes((SEED * 4000).encode())
-        picked = subprocess.run(["shuf", "-n", str(TOTAL // 2), f"--random-source={seed_file}", str(listing)],
-                                capture_output=True, text=True, check=True).stdout.split()
+        seed_file.write_bytes((seed * 4000).encode())
+        picked = subprocess.run(["shuf", "-n", str(count_per_kind[kind]), f"--random-source={seed_file}",
+                                 str(listing)], capture_output=True, text=True, check=True).stdout.split()
         for entry in picked:
             name, number = entry.split(":")
             text = (root / "rtl" / name).read_text().splitlines()[int(number) - 1]
@@ -118,6 +122,70 @@ def main():
             match = re.search(old, code)
             mutated = text[:match.start()] + new + text[match.end():]
             chosen.append([name, number, kind, text.strip(), mutated.strip(), UNIT_TESTS[name]])
+    return chosen
+
+
+def read_rows(path):
+    with path.open(newline="") as handle:
+        return list(csv.DictReader(handle))
+
+
+def write_rows(path, rows, fields):
+    with path.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\r\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def relocate(root, table):
+    rows = read_rows(table)
+    kept = []
+    removed_path = root / "mutants" / "removed.csv"
+    removed = read_rows(removed_path) if removed_path.exists() else []
+    for row in rows:
+        lines = (root / "rtl" / row["file"]).read_text().splitlines()
+        found = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
+        if not found:
+            removed.append({"id": row["id"], "reason": f"line {row['line']} of {row['file']} is gone"})
+            print(f"{row['id']} removed, its line is gone")
+            continue
+        row["line"] = str(min(found, key=lambda n: abs(n - int(row["line"]))))
+        kept.append(row)
+    write_rows(table, kept, list(rows[0].keys()))
+    if removed:
+        write_rows(removed_path, removed, ["id", "reason"])
+
+
+def refill(root, table):
+    rows = read_rows(table)
+    removed_path = root / "mutants" / "removed.csv"
+    removed = read_rows(removed_path) if removed_path.exists() else []
+    missing = {"control": TOTAL // 2, "data": TOTAL // 2}
+    for row in rows:
+        missing[row["class"]] -= 1
+    missing = {kind: max(count, 0) for kind, count in missing.items()}
+    taken = {(row["file"], int(row["line"])) for row in rows}
+    next_id = max(int(row["id"][1:]) for row in rows + removed) + 1
+    for values in draw(root, missing, f"{SEED}-M{next_id:02d}", taken):
+        rows.append(dict(zip(["id", "file", "line", "class", "old", "new", "test"],
+                             [f"M{next_id:02d}"] + [str(v) for v in values])))
+        print(f"M{next_id:02d} added on {values[0]}:{values[1]}")
+        next_id += 1
+    write_rows(table, rows, ["id", "file", "line", "class", "old", "new", "test"])
+
+
+def main():
+    root = Path(__file__).resolve().parent.parent
+    table = root / "mutants" / "table.csv"
+    if "--relocate" in sys.argv:
+        relocate(root, table)
+        return
+    if "--refill" in sys.argv:
+        refill(root, table)
+        return
+    if table.exists():
+        sys.exit("mutants/table.csv exists; the draw is done once, later draws only add rows")
+    chosen = draw(root, {"control": TOTAL // 2, "data": TOTAL // 2}, SEED, set())
     with table.open("w", newline="") as handle:
         writer = csv.writer(handle)
         writer.writerow(["id", "file", "line", "class", "old", "new", "test"])

@@ -50,6 +50,10 @@ printf '%s\n' "${ids[@]}" | xargs -P "$jobs" -I{} bash -c 'run_one {}' | sort | 
 # Survivors must be waived with a reason in mutants/waived.csv, two at most.
 waived=$(tail -n +2 "$root/mutants/waived.csv" 2>/dev/null | cut -d, -f1)
 [ "$(echo "$waived" | grep -c .)" -le 2 ] || { echo "more than two waived mutants"; exit 1; }
+# A row whose line is gone or that does not build is a failed check until mutants/draw.py --relocate
+# has updated the table.
 open=$(grep -E "SURVIVED|TIMEOUT" "$work/results.txt" | cut -d' ' -f1 | grep -vxF -f <(echo "$waived") || true)
-echo "killed: $(grep -c KILLED "$work/results.txt"), unwaived survivors: $(echo "$open" | grep -c .)"
-[ -z "$open" ]
+broken=$(grep -E "GONE|NOBUILD" "$work/results.txt" | cut -d' ' -f1 || true)
+echo "killed: $(grep -c KILLED "$work/results.txt"), unwaived survivors: $(echo "$open" | grep -c .)," \
+  "gone or not built: $(echo "$broken" | grep -c .)"
+[ -z "$open" ] && [ -z "$broken" ]
