@@ -119,18 +119,28 @@ module plt_ctl
 
   // CONFIGURATION
   cfg_t cfg;
-  cfg_t cfg_new;
+  logic [2:0][CfgW-1:0] cfg_vote;
+  logic [2:0][CfgW-1:0] cfg_new;
   logic cfg_load;
   logic tmr_error;
-  ctrl_reg_t ctrl_read, ctrl_new;
-  trigger_reg_t trigger_read, trigger_new;
-  coinc_reg_t coinc_read, coinc_new;
-  throttle_reg_t throttle_read, throttle_new;
-  census_reg_t census_read, census_new;
-  irq_reg_t irq_enable_read, irq_enable_new;
+  cfg_t [2:0] vote_cfg;
+  cfg_t [2:0] written;
+  ctrl_reg_t ctrl_read;
+  trigger_reg_t trigger_read;
+  coinc_reg_t coinc_read;
+  throttle_reg_t throttle_read;
+  census_reg_t census_read;
+  irq_reg_t irq_enable_read;
+  ctrl_reg_t [2:0] ctrl_old, ctrl_new;
+  trigger_reg_t [2:0] trigger_old, trigger_new;
+  coinc_reg_t [2:0] coinc_old, coinc_new;
+  throttle_reg_t [2:0] throttle_old, throttle_new;
+  census_reg_t [2:0] census_old, census_new;
+  irq_reg_t [2:0] irq_enable_old, irq_enable_new;
   typedef logic [ColMaskCount-1:0][BankW-1:0] col_mask_banks_t;
   typedef logic [ThrottledCount-1:0][BankW-1:0] throttled_banks_t;
-  col_mask_banks_t col_mask_banks, col_mask_new;
+  col_mask_banks_t col_mask_banks;
+  col_mask_banks_t [2:0] col_mask_old, col_mask_new;
   throttled_banks_t throttled_banks;
 
   // COUNTERS
@@ -178,37 +188,53 @@ module plt_ctl
   endfunction
 
   // REGISTER IMAGES
-  assign col_mask_banks  = col_mask_banks_t'(cfg.col_mask);
+  // One image per copy, from that copy's own vote. Reads use copy 0, whose vote drives cfg_o.
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      vote_cfg[k] = cfg_t'(cfg_vote[k]);
+
+      ctrl_old[k] = '0;
+      ctrl_old[k].layer_enable = vote_cfg[k].layer_enable;
+      ctrl_old[k].throttle_enable = vote_cfg[k].throttle_enable;
+      ctrl_old[k].census_enable = vote_cfg[k].census_enable;
+      ctrl_old[k].sweep_enable = vote_cfg[k].sweep_enable;
+      ctrl_old[k].mode = vote_cfg[k].mode;
+
+      trigger_old[k] = '0;
+      trigger_old[k].late_limit = vote_cfg[k].late_limit;
+      trigger_old[k].window = vote_cfg[k].window;
+      trigger_old[k].latency = vote_cfg[k].latency;
+
+      coinc_old[k] = '0;
+      coinc_old[k].dead_time = vote_cfg[k].dead_time;
+      coinc_old[k].layers = vote_cfg[k].coinc_layers;
+      coinc_old[k].stretch = vote_cfg[k].stretch;
+
+      throttle_old[k] = '0;
+      throttle_old[k].count = vote_cfg[k].throttle_count;
+      throttle_old[k].interval = vote_cfg[k].throttle_interval;
+
+      census_old[k] = '0;
+      census_old[k].threshold = vote_cfg[k].census_threshold;
+      census_old[k].dwell = vote_cfg[k].census_dwell;
+
+      irq_enable_old[k] = '0;
+      irq_enable_old[k][IrqW-1:0] = vote_cfg[k].irq_enable;
+
+      col_mask_old[k] = col_mask_banks_t'(vote_cfg[k].col_mask);
+    end
+  end
+
+  assign col_mask_banks  = col_mask_old[0];
   assign throttled_banks = throttled_banks_t'(status_i.throttled);
 
   always_comb begin
-    ctrl_read = '0;
-    ctrl_read.layer_enable = cfg.layer_enable;
-    ctrl_read.throttle_enable = cfg.throttle_enable;
-    ctrl_read.census_enable = cfg.census_enable;
-    ctrl_read.sweep_enable = cfg.sweep_enable;
-    ctrl_read.mode = cfg.mode;
-
-    trigger_read = '0;
-    trigger_read.late_limit = cfg.late_limit;
-    trigger_read.window = cfg.window;
-    trigger_read.latency = cfg.latency;
-
-    coinc_read = '0;
-    coinc_read.dead_time = cfg.dead_time;
-    coinc_read.layers = cfg.coinc_layers;
-    coinc_read.stretch = cfg.stretch;
-
-    throttle_read = '0;
-    throttle_read.count = cfg.throttle_count;
-    throttle_read.interval = cfg.throttle_interval;
-
-    census_read = '0;
-    census_read.threshold = cfg.census_threshold;
-    census_read.dwell = cfg.census_dwell;
-
-    irq_enable_read = '0;
-    irq_enable_read[IrqW-1:0] = cfg.irq_enable;
+    ctrl_read = ctrl_old[0];
+    trigger_read = trigger_old[0];
+    coinc_read = coinc_old[0];
+    throttle_read = throttle_old[0];
+    census_read = census_old[0];
+    irq_enable_read = irq_enable_old[0];
 
     status_read = '0;
     status_read.census_col = status_i.census_col;
@@ -361,71 +387,84 @@ module plt_ctl
   assign census_log_pop_o = complete && pop_q;
 
   // CONFIGURATION WRITE
+  // Each copy loads a write result built from its own vote, so a fault in one voter in the write
+  // cycle reaches one copy only. The clamp acts on the field after the strobes have merged it.
   always_comb begin
-    ctrl_new = ctrl_reg_t'(merge(ctrl_read, wdata_q, strb_q));
-    trigger_new = trigger_reg_t'(merge(trigger_read, wdata_q, strb_q));
-    coinc_new = coinc_reg_t'(merge(coinc_read, wdata_q, strb_q));
-    throttle_new = throttle_reg_t'(merge(throttle_read, wdata_q, strb_q));
-    census_new = census_reg_t'(merge(census_read, wdata_q, strb_q));
-    irq_enable_new = irq_reg_t'(merge(irq_enable_read, wdata_q, strb_q));
-
-    cfg_new = cfg;
     cfg_load = 1'b0;
-    col_mask_new = col_mask_banks;
     if (commit) begin
       case (addr_q)
-        CtrlAddr: begin
+        CtrlAddr, TriggerAddr, CoincAddr, ThrottleAddr, CensusAddr, IrqEnableAddr: begin
           cfg_load = 1'b1;
-          cfg_new.layer_enable = ctrl_new.layer_enable;
-          cfg_new.throttle_enable = ctrl_new.throttle_enable;
-          cfg_new.census_enable = ctrl_new.census_enable;
-          cfg_new.sweep_enable = ctrl_new.sweep_enable;
-          cfg_new.mode = trig_mode_e'(ctrl_new.mode);
-        end
-        TriggerAddr: begin
-          cfg_load = 1'b1;
-          cfg_new.latency = LatencyW'(clamp(32'(trigger_new.latency), LatencyLow, LatencyHigh));
-          cfg_new.window = WindowW'(clamp(32'(trigger_new.window), WindowLow, WindowHigh));
-          cfg_new.late_limit =
-              LateLimitW'(clamp(32'(trigger_new.late_limit), LateLimitLow, LateLimitHigh));
-        end
-        CoincAddr: begin
-          cfg_load = 1'b1;
-          cfg_new.dead_time =
-              DeadTimeW'(clamp(32'(coinc_new.dead_time), DeadTimeLow, 2 ** DeadTimeW - 1));
-          cfg_new.coinc_layers = 3'(clamp(32'(coinc_new.layers), LayersLow, LayersHigh));
-          cfg_new.stretch = StretchW'(clamp(32'(coinc_new.stretch), StretchLow, StretchHigh));
-        end
-        ThrottleAddr: begin
-          cfg_load = 1'b1;
-          cfg_new.throttle_count = throttle_new.count;
-          cfg_new.throttle_interval = throttle_new.interval;
-        end
-        CensusAddr: begin
-          cfg_load = 1'b1;
-          cfg_new.census_threshold = census_new.threshold;
-          cfg_new.census_dwell = census_new.dwell;
-        end
-        IrqEnableAddr: begin
-          cfg_load = 1'b1;
-          cfg_new.irq_enable = irq_enable_new[IrqW-1:0];
         end
         default: begin
-          if ((addr_q[ApbAddrW-1:5] == ColMaskAddr[ApbAddrW-1:5]) && (addr_q[1:0] == 2'b00)) begin
-            cfg_load = 1'b1;
-            col_mask_new = col_mask_banks;
-            col_mask_new[addr_q[4:2]] = merge(col_mask_banks[addr_q[4:2]], wdata_q, strb_q);
-            cfg_new.col_mask = {col_mask_new};
-          end
+          cfg_load = (addr_q[ApbAddrW-1:5] == ColMaskAddr[ApbAddrW-1:5]) && (addr_q[1:0] == 2'b00);
         end
       endcase
     end
   end
 
-  assign unused_reserved = ^{ctrl_new.reserved, trigger_new.reserved2, trigger_new.reserved1,
-                             trigger_new.reserved0, coinc_new.reserved2, coinc_new.reserved1,
-                             coinc_new.reserved0, throttle_new.reserved, census_new.reserved,
-                             irq_enable_new.reserved};
+  always_comb begin
+    for (int unsigned k = 0; k < 3; k++) begin
+      ctrl_new[k] = ctrl_reg_t'(merge(ctrl_old[k], wdata_q, strb_q));
+      trigger_new[k] = trigger_reg_t'(merge(trigger_old[k], wdata_q, strb_q));
+      coinc_new[k] = coinc_reg_t'(merge(coinc_old[k], wdata_q, strb_q));
+      throttle_new[k] = throttle_reg_t'(merge(throttle_old[k], wdata_q, strb_q));
+      census_new[k] = census_reg_t'(merge(census_old[k], wdata_q, strb_q));
+      irq_enable_new[k] = irq_reg_t'(merge(irq_enable_old[k], wdata_q, strb_q));
+      col_mask_new[k] = col_mask_old[k];
+      col_mask_new[k][addr_q[4:2]] = merge(col_mask_old[k][addr_q[4:2]], wdata_q, strb_q);
+
+      written[k] = vote_cfg[k];
+      case (addr_q)
+        CtrlAddr: begin
+          written[k].layer_enable = ctrl_new[k].layer_enable;
+          written[k].throttle_enable = ctrl_new[k].throttle_enable;
+          written[k].census_enable = ctrl_new[k].census_enable;
+          written[k].sweep_enable = ctrl_new[k].sweep_enable;
+          written[k].mode = trig_mode_e'(ctrl_new[k].mode);
+        end
+        TriggerAddr: begin
+          written[k].latency =
+              LatencyW'(clamp(32'(trigger_new[k].latency), LatencyLow, LatencyHigh));
+          written[k].window = WindowW'(clamp(32'(trigger_new[k].window), WindowLow, WindowHigh));
+          written[k].late_limit =
+              LateLimitW'(clamp(32'(trigger_new[k].late_limit), LateLimitLow, LateLimitHigh));
+        end
+        CoincAddr: begin
+          written[k].dead_time =
+              DeadTimeW'(clamp(32'(coinc_new[k].dead_time), DeadTimeLow, 2 ** DeadTimeW - 1));
+          written[k].coinc_layers = 3'(clamp(32'(coinc_new[k].layers), LayersLow, LayersHigh));
+          written[k].stretch = StretchW'(clamp(32'(coinc_new[k].stretch), StretchLow, StretchHigh));
+        end
+        ThrottleAddr: begin
+          written[k].throttle_count = throttle_new[k].count;
+          written[k].throttle_interval = throttle_new[k].interval;
+        end
+        CensusAddr: begin
+          written[k].census_threshold = census_new[k].threshold;
+          written[k].census_dwell = census_new[k].dwell;
+        end
+        IrqEnableAddr: begin
+          written[k].irq_enable = irq_enable_new[k][IrqW-1:0];
+        end
+        default: begin
+          written[k].col_mask = {col_mask_new[k]};
+        end
+      endcase
+      cfg_new[k] = written[k];
+    end
+  end
+
+  always_comb begin
+    unused_reserved = 1'b0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      unused_reserved ^= ^{ctrl_new[k].reserved, trigger_new[k].reserved2,
+                           trigger_new[k].reserved1, trigger_new[k].reserved0,
+                           coinc_new[k].reserved2, coinc_new[k].reserved1, coinc_new[k].reserved0,
+                           throttle_new[k].reserved, census_new[k].reserved,
+                           irq_enable_new[k].reserved};
+    end
+  end
 
   plt_tmr_reg #(
       .Width     (CfgW),
@@ -436,6 +475,7 @@ module plt_ctl
       .load_i (cfg_load),
       .data_i (cfg_new),
       .q_o    (cfg),
+      .vote_o (cfg_vote),
       .error_o(tmr_error)
   );
 
@@ -527,12 +567,12 @@ module plt_ctl
   logic coinc_in_range;
 
   assign apb_request = {paddr_i, pwrite_i, pwdata_i, pstrb_i};
-  assign trigger_in_range = (32'(cfg_new.latency) inside {[LatencyLow : LatencyHigh]})
-      && (32'(cfg_new.window) inside {[WindowLow : WindowHigh]})
-      && (32'(cfg_new.late_limit) inside {[LateLimitLow : LateLimitHigh]});
-  assign coinc_in_range = (32'(cfg_new.dead_time) >= DeadTimeLow)
-      && (32'(cfg_new.coinc_layers) inside {[LayersLow : LayersHigh]})
-      && (32'(cfg_new.stretch) inside {[StretchLow : StretchHigh]});
+  assign trigger_in_range = (32'(written[0].latency) inside {[LatencyLow : LatencyHigh]})
+      && (32'(written[0].window) inside {[WindowLow : WindowHigh]})
+      && (32'(written[0].late_limit) inside {[LateLimitLow : LateLimitHigh]});
+  assign coinc_in_range = (32'(written[0].dead_time) >= DeadTimeLow)
+      && (32'(written[0].coinc_layers) inside {[LayersLow : LayersHigh]})
+      && (32'(written[0].stretch) inside {[StretchLow : StretchHigh]});
 `endif
 
   `PLT_ASSERT(apb_enable_with_select, penable_i |-> psel_i)

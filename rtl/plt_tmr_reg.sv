@@ -5,12 +5,13 @@ module plt_tmr_reg #(
     parameter int unsigned Width = 1,
     parameter logic [Width-1:0] ResetValue = '0
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             load_i,
-    input  logic [Width-1:0] data_i,
-    output logic [Width-1:0] q_o,
-    output logic             error_o  // copies disagreed in the previous cycle
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        load_i,
+    input  logic [      2:0][Width-1:0] data_i,  // one load value per copy, built from vote_o
+    output logic [Width-1:0]            q_o,
+    output logic [      2:0][Width-1:0] vote_o,
+    output logic                        error_o  // copies disagreed in the previous cycle
 );
 
   // Copy 1 is stored inverted, which gives it its own reset value and D-input function, and the kept
@@ -31,9 +32,12 @@ module plt_tmr_reg #(
   logic error_q;
 
   // Single-event upsets for the testbench, forced onto this net and applied at the next edge.
+  // Voter glitches are forced the same way and last for the cycle they are forced in.
 `ifndef SYNTHESIS
   logic [2:0][Width-1:0] upset;
+  logic [2:0][Width-1:0] voter_glitch;
   assign upset = '0;
+  assign voter_glitch = '0;
 `endif
 
   // VOTERS
@@ -41,17 +45,27 @@ module plt_tmr_reg #(
   assign value1 = ~copy1_q;
   assign value2 = copy2_q;
 
-  assign vote0 = (value0 & value1) | (value0 & value2) | (value1 & value2);
-  assign vote1 = (value1 & value2) | (value1 & value0) | (value2 & value0);
-  assign vote2 = (value2 & value0) | (value2 & value1) | (value0 & value1);
+  always_comb begin
+    vote0 = (value0 & value1) | (value0 & value2) | (value1 & value2);
+    vote1 = (value1 & value2) | (value1 & value0) | (value2 & value0);
+    vote2 = (value2 & value0) | (value2 & value1) | (value0 & value1);
+`ifndef SYNTHESIS
+    vote0 = vote0 ^ voter_glitch[0];
+    vote1 = vote1 ^ voter_glitch[1];
+    vote2 = vote2 ^ voter_glitch[2];
+`endif
+  end
 
   assign q_o = vote0;
+  assign vote_o = {vote2, vote1, vote0};
 
   // RELOAD
+  // Each copy reloads from its own voter, and a write reaches it through its own data input, so
+  // a fault in one voter can reach one copy only.
   always_comb begin
-    next0 = load_i ? data_i : vote0;
-    next1 = ~(load_i ? data_i : vote1);
-    next2 = load_i ? data_i : vote2;
+    next0 = load_i ? data_i[0] : vote0;
+    next1 = ~(load_i ? data_i[1] : vote1);
+    next2 = load_i ? data_i[2] : vote2;
 `ifndef SYNTHESIS
     next0 = next0 ^ upset[0];
     next1 = next1 ^ upset[1];
@@ -102,12 +116,21 @@ module plt_tmr_reg #(
   // ASSERTIONS
 `ifndef SYNTHESIS
   logic [Width-1:0] upset_twice;
+  logic [Width-1:0] data_vote;
+  logic quiet;
   assign upset_twice = (upset[0] & upset[1]) | (upset[0] & upset[2]) | (upset[1] & upset[2]);
+  assign data_vote = (data_i[0] & data_i[1]) | (data_i[0] & data_i[2]) | (data_i[1] & data_i[2]);
+  assign quiet = (upset == '0) && (voter_glitch == '0);
 
-  `PLT_ASSERT(voters_agree, (vote0 == vote1) && (vote0 == vote2))
-  `PLT_ASSERT(corrected_in_one_cycle, $past(upset) == '0 |-> !disagree)
-  `PLT_ASSERT(single_upset_masked, !$past(load_i) && ($past(upset_twice) == '0) |-> $stable(q_o))
-  `PLT_ASSERT(load_takes_data, $past(load_i) && ($past(upset) == '0) |-> q_o == $past(data_i))
+  `PLT_ASSERT(voters_agree, voter_glitch == '0 |-> (vote0 == vote1) && (vote0 == vote2))
+  `PLT_ASSERT(corrected_in_one_cycle, $past(quiet) |-> !disagree)
+  `PLT_ASSERT(single_upset_masked, !$past(load_i) && ($past(upset_twice) == '0) && ($past
+                                   (voter_glitch) == '0) && (voter_glitch == '0) |-> $stable(q_o))
+  `PLT_ASSERT(load_takes_data, $past(load_i) && $past(quiet) |-> q_o == $past(data_i[0]))
+  `PLT_ASSERT(load_copies_agree,
+              load_i && quiet |-> (data_i[0] == data_i[1]) && (data_i[0] == data_i[2]))
+  `PLT_ASSERT(load_takes_majority, $past(load_i) && ($past(upset)
+                                   == '0) && (voter_glitch == '0) |-> q_o == $past(data_vote))
   `PLT_ASSERT(error_follows_disagree, error_o == $past(disagree))
   `PLT_ASSERT_KNOWN(value_known, q_o)
 `endif

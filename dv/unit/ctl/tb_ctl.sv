@@ -301,6 +301,7 @@ module tb_ctl;
   longint cum_at[longint][NumCounters];
   cfg_t cfg_at[longint];
   logic [2:0][CfgW-1:0] upset_at[longint];
+  logic [2:0][CfgW-1:0] glitch_at[longint];  // voter outputs, one cycle
 
   // HOST AND MONITOR STATE
   apb_req_t req_queue[$];
@@ -356,6 +357,7 @@ module tb_ctl;
     enable_at.delete();
     cum_at.delete();
     cfg_at.delete();
+    glitch_at.delete();
     mask_seen.delete();
   endfunction
 
@@ -688,6 +690,8 @@ module tb_ctl;
     logic [IrqBits-1:0] source;
     logic expected_irq;
     cfg_t copy[3];
+    cfg_t glitch_now;
+    cfg_t true_vote;
 
     if (!rst_ni) begin
       if (pready !== 1'b0) fail("pready high in reset");
@@ -739,7 +743,7 @@ module tb_ctl;
     cum[CntVeto] += events.veto;
     cum[CntSkipped] += events.skipped;
     cum[CntFrame] += events.frame;
-    if (upset_at.exists(t - 2)) cum[CntTmr] += 1;
+    if (upset_at.exists(t - 2) || glitch_at.exists(t - 2)) cum[CntTmr] += 1;
     foreach (cum[k]) cum_at[t][k] = cum[k];
 
     // DOUBLE-ERROR ADDRESS
@@ -757,7 +761,7 @@ module tb_ctl;
         !(status_at.exists(t - 1) && status_at[t-1].census_log_overflow);
     source[3] = events.skipped;
     source[4] = status.busy && !(status_at.exists(t - 1) && status_at[t-1].busy);
-    source[5] = upset_at.exists(t - 2);
+    source[5] = upset_at.exists(t - 2) || glitch_at.exists(t - 2);
     source[6] = |events.hit_overflow;
     source[7] = status.init_done && !(status_at.exists(t - 1) && status_at[t-1].init_done);
     source_at[t] = source;
@@ -771,7 +775,10 @@ module tb_ctl;
     expected_irq = sticky_at.exists(t - 1) && |(sticky_at[t-1] & enable_at[t-1]);
 
     // OUTPUT CHECKS
-    if (cfg !== cfg_visible) begin
+    // A glitch of voter 0 shows on cfg_o for its cycle only.
+    glitch_now = glitch_at.exists(t) ? cfg_t'(glitch_at[t][0]) : '0;
+    true_vote = cfg ^ glitch_now;
+    if (true_vote !== cfg_visible) begin
       fail($sformatf("cfg_o %h, expected %h", cfg, cfg_visible));
       cfg_visible = cfg;
     end
@@ -782,13 +789,14 @@ module tb_ctl;
     copy[1] = ~dut.u_cfg_tmr.copy1_q;
     copy[2] = dut.u_cfg_tmr.copy2_q;
     for (int unsigned k = 0; k < 3; k++) begin
-      cfg_t expected_copy = cfg;
+      cfg_t expected_copy = true_vote;
       if (upset_at.exists(t - 1)) expected_copy = cfg_at[t-1] ^ upset_at[t-1][k];
+      if (glitch_at.exists(t - 1)) expected_copy = true_vote ^ glitch_at[t-1][k];
       if (copy[k] !== expected_copy) begin
         fail($sformatf("TMR copy %0d %h, expected %h", k, copy[k], expected_copy));
       end
     end
-    cfg_at[t] = cfg;
+    cfg_at[t] = true_vote;
 
     // HISTORY
     status_at.delete(t - HistoryCycles);
@@ -800,6 +808,7 @@ module tb_ctl;
     enable_at.delete(t - HistoryCycles);
     cum_at.delete(t - HistoryCycles);
     cfg_at.delete(t - HistoryCycles);
+    glitch_at.delete(t - HistoryCycles);
   endtask
 
   // TESTS
@@ -1260,6 +1269,98 @@ module tb_ctl;
     apb_read(TriggerAddr, value);
   endtask
 
+  // A voter output is glitched in the cycle of a partial write, on bits that the write leaves
+  // alone. Only that voter's copy may take the glitch, the next vote must repair it and count it,
+  // and every register must read back as written.
+  task automatic glitch_during_write(int unsigned voter, logic [ApbAddrW-1:0] addr,
+                                     logic [31:0] data, logic [3:0] strb, cfg_t pattern);
+    int unsigned id;
+    apb_rsp_t response;
+    logic [2:0][CfgW-1:0] glitch;
+    logic [31:0] count_start;
+    logic [31:0] count_end;
+    logic [31:0] value;
+    cfg_t copy[3];
+    int unsigned corrupted;
+
+    idle_cycles(4);
+    apb_read(CntTmrAddr, count_start);
+    glitch = '0;
+    glitch[voter] = pattern;
+    apb_submit(addr, 1'b1, data, strb, 0, id);
+    @(negedge clk_i);
+    #1;
+    while (!(psel && penable && pwrite && (paddr == addr))) begin
+      @(negedge clk_i);
+      #1;
+    end
+    force dut.u_cfg_tmr.voter_glitch = glitch;
+    glitch_at[cycle] = glitch;
+    @(negedge clk_i);
+    release dut.u_cfg_tmr.voter_glitch;
+    #1;
+    copy[0]   = dut.u_cfg_tmr.copy0_q;
+    copy[1]   = ~dut.u_cfg_tmr.copy1_q;
+    copy[2]   = dut.u_cfg_tmr.copy2_q;
+    corrupted = 0;
+    for (int unsigned k = 0; k < 3; k++) begin
+      if (copy[k] !== m_cfg) corrupted++;
+    end
+    if (corrupted > 1) begin
+      fail($sformatf("voter %0d glitch in a write to %h reached %0d copies", voter, addr, corrupted
+           ));
+    end
+    apb_wait(id, response);
+    idle_cycles(4);
+
+    foreach (CfgAddrs[i]) apb_read(CfgAddrs[i], value);
+    for (int unsigned i = 0; i < ColMaskCount; i++) apb_read(ColMaskAddr + 12'(4 * i), value);
+    if (cfg !== m_cfg) fail($sformatf("voter %0d glitch left cfg_o %h", voter, cfg));
+    apb_read(CntTmrAddr, count_end);
+    if (count_end != count_start + 1) begin
+      fail($sformatf("voter %0d glitch counted %0d times", voter, count_end - count_start));
+    end
+  endtask
+
+  // The written registers start from known values, so that no glitched field leaves its range
+  // and is clamped back by the write.
+  task automatic test_voter_glitch();
+    cfg_t pattern;
+    for (int unsigned voter = 0; voter < 3; voter++) begin
+      apb_write(TriggerAddr, 32'h0032_0432);
+      apb_write(CoincAddr, 32'h0100_0208);
+
+      // Latency byte only, glitch on window, late limit and fields of other registers
+      pattern = '0;
+      pattern.window = 4'b0010;
+      pattern.late_limit = 7'b000_0100;
+      pattern.col_mask[100] = 1'b1;
+      pattern.irq_enable[3] = 1'b1;
+      glitch_during_write(voter, TriggerAddr, 32'h00FF_FF3C, 4'b0001, pattern);
+
+      // Low byte of dead_time, glitch on its high bits and on the other COINC fields
+      pattern = '0;
+      pattern.dead_time = 10'b10_0000_0000;
+      pattern.stretch = 6'b00_0100;
+      pattern.coinc_layers = 3'b001;
+      glitch_during_write(voter, CoincAddr, 32'hFF40_FFFF, 4'b0100, pattern);
+
+      // Mode and enables, glitch on the layer enables
+      pattern = '0;
+      pattern.layer_enable = 16'h0810;
+      pattern.census_dwell = 16'h0100;
+      glitch_during_write(voter, CtrlAddr, 32'h0000_0003, 4'b0001, pattern);
+
+      // Middle bytes of one column mask bank, glitch on its outer bytes and on the next bank
+      pattern = '0;
+      pattern.col_mask[3*32+2] = 1'b1;
+      pattern.col_mask[3*32+29] = 1'b1;
+      pattern.col_mask[4*32+7] = 1'b1;
+      glitch_during_write(voter, ColMaskAddr + 12'(4 * 3), 32'h00A5_5A00, 4'b0110, pattern);
+    end
+    $display("TMR: voter glitches in partial writes reached one copy each and were counted");
+  endtask
+
   task automatic test_reset_mid_access();
     int unsigned id;
     apb_rsp_t response;
@@ -1356,6 +1457,7 @@ module tb_ctl;
     test_counters();
     test_random_traffic();
     test_tmr();
+    test_voter_glitch();
     test_reset_mid_access();
     test_header();
     idle_cycles(5);
