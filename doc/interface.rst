@@ -126,8 +126,15 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
   end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept bin is
   the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
   ``accept_i`` is ignored.
-- A new L or mode takes effect only when no coincidence is in flight. Coincidences are vetoed and counted
-  until then.
+- While a change of mode or of L is pending, every coincidence and every rising edge of ``accept_i`` is
+  vetoed and counted in ``CNT_VETO``. A change takes effect only when no coincidence is in flight. In
+  slave mode the delay line is empty, so a change made in slave mode takes effect at once.
+- An accept is also vetoed and counted in ``CNT_VETO`` when the trigger queue has no room for it (see
+  Events and frames). In slave mode this applies to the ``accept_i`` edge. In master mode it is decided
+  when the accept is due, and ``accept_o`` then stays low for it.
+
+A vetoed coincidence or ``accept_i`` edge is not an accept. It gets no event number and no frame, and it is
+not counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
 mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
@@ -141,10 +148,19 @@ Events and frames
 
 **Queue.** An accepted event waits in a 16-entry trigger queue from its accept until its trailer is sealed.
 If an accept finds the queue full, its event becomes a skipped event. Up to 16 skipped events are recorded
-with their event number, E and W. Beyond that, further skipped events are only counted on the youngest
-event held, which is a queue entry or a record, whichever was accepted last. Their frames repeat that
-event's E and W with the window-unknown flag set, so that they still follow it in event-number order. Every accept yields exactly one
-frame, and frames leave in event-number order.
+with their event number, E and W. Beyond that, a skipped event is counted as a repeat of the youngest event
+held, which is a queue entry or a record, whichever was accepted last. The frame of a repeat carries its
+own event number and repeats that event's E and W with the window-unknown flag set.
+
+The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync has
+come since the youngest event held was accepted and that event has fewer than 65,535 repeats. Otherwise
+it takes one of 16 spare records, with its own event number, E and W, and becomes the youngest event held.
+While the queue holds 16 events and all 32 records are in use, there is no room, and accepts are vetoed
+(see Triggers) until a record or an entry is freed.
+
+Every accept yields exactly one frame, and frames leave in accept order. The event number of every frame
+is the number after that of the previous accept, and the first accept after a reset or a sync gets 0. This
+holds whether the accept got a queue entry, a record or a repeat.
 
 **Close and read.** An event closes at the bin tick at which the age of E passes the event's late limit.
 From then on every hit of its window is either stored or flagged late. Closed events are read in queue
@@ -287,4 +303,10 @@ A reset clears every buffered hit, every pending event and the derandomizer. Fra
 the event number restarts at 0, and the link restarts with a new block. The tower must send a sync after a
 chip reset before the chip's event numbers agree with the other chips. A sync expires every buffered bin
 at once, stops every read in progress, and restarts the event number. Frames already built and pending
-events are still sent, with the flags given above.
+events are still sent, with the flags given above and the event numbers they were given.
+
+A sync does not wait for the trigger queue or the skipped events to drain. The first accept after it gets
+event number 0 even when the queue and the first 16 records are full, because it then takes a spare record
+instead of repeating an event from before the sync. Because a vetoed ``accept_i`` edge gets no event
+number, the tower should send a sync after a change of mode, and after any ``CNT_VETO`` increase in slave
+mode, before it relies on the chip's event numbers again.

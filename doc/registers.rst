@@ -363,7 +363,7 @@ Offset  Name                            Per region  Event
 0x11C   ``CNT_ECC_UNCORRECTABLE``       yes         Double-bit error in the golden mask
 0x120   ``CNT_CENSUS_MASK``             no          Pixel masked by the census
 0x124   ``CNT_ACCEPT``                  no          Trigger accept
-0x128   ``CNT_VETO``                    no          Coincidence vetoed
+0x128   ``CNT_VETO``                    no          Coincidence, ``accept_i`` edge or due accept vetoed
 0x12C   ``CNT_SKIPPED``                 no          Accept skipped, trigger queue full
 0x130   ``CNT_FRAME``                   no          Frame written
 0x134   ``CNT_TMR``                     no          Cycle with disagreeing configuration copies

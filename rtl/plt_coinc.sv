@@ -15,11 +15,14 @@ module plt_coinc
     input  logic       [NumLayers-1:0] layer_or_i,
     input  logic                       busy_i,
     input  logic                       ext_busy_i,      // synchronized
+    input  logic                       room_i,          // the trigger queue can hold an accept
     output logic                       accept_o,
     output logic                       start_o,         // first cycle of accept_o
     output logic       [ LatencyW-1:0] latency_o,       // latency of the accept in start_o
     output trig_mode_e                 mode_o,          // mode in force
-    output logic                       veto_o
+    output logic                       pending_o,       // master-mode change waiting
+    output logic                       veto_o,
+    output logic                       drop_o           // accept at the head vetoed, no room
 );
 
   localparam int unsigned StretchMax = 32;
@@ -67,6 +70,7 @@ module plt_coinc
   logic accept_q;
   logic [PulseW-1:0] pulse_left_q;
   logic start_q;
+  logic drop_q;
   logic [LatencyW-1:0] accept_latency_q;
 
   `PLT_ASSERT_STATIC(latency_covers_pipeline, BinCycles * LatencyMin > CoincCycles + 1)
@@ -192,6 +196,9 @@ module plt_coinc
 
   assign mode_o = mode_q;
 
+  // In slave mode the delay line is empty, so a change there is never pending.
+  assign pending_o = change_pending && (mode_q == ModeMaster);
+
   // DELAY LINE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -220,15 +227,19 @@ module plt_coinc
   assign head_due = head_valid && (head_time == now_q);
 
   // ACCEPT PULSE
+  // An accept that is due while the trigger queue has no room never leaves the chip. It is
+  // vetoed at the head of the line, still at its exact time.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_q <= 1'b0;
       pulse_left_q <= '0;
       start_q <= 1'b0;
+      drop_q <= 1'b0;
       accept_latency_q <= '0;
     end else begin
-      start_q <= head_due;
-      if (head_due) begin
+      start_q <= head_due && room_i;
+      drop_q  <= head_due && !room_i;
+      if (head_due && room_i) begin
         accept_q <= 1'b1;
         pulse_left_q <= PulseW'(AcceptPulseCycles - 1);
         accept_latency_q <= latency_q;
@@ -242,6 +253,7 @@ module plt_coinc
 
   assign accept_o  = accept_q;
   assign start_o   = start_q;
+  assign drop_o    = drop_q;
   assign latency_o = accept_latency_q;
 
   // ASSERTIONS
@@ -288,7 +300,7 @@ module plt_coinc
         flight.push_back('{edge_cycle: sim_cycle - EdgeToDecision,
                          delay: longint'(BinCycles) * longint'(latency_q)});
       end
-      if (start_q) begin
+      if (start_q || drop_q) begin
         if (flight.size() == 0) begin
           $error("accept without a recorded coincidence");
         end else begin

@@ -12,6 +12,7 @@ module plt_match
     input  accept_t                         accept_i,
     output logic                            queue_high_o,
     output logic          [QueueLevelW-1:0] queue_level_o,
+    output logic                            accept_room_o,
     output logic          [ NumRegions-1:0] hold_need_o,
     input  logic          [ NumRegions-1:0] expire_late_i,
     output logic          [ NumRegions-1:0] walk_req_valid_o,
@@ -34,9 +35,12 @@ module plt_match
   localparam int unsigned AgeW = 9;  // bins since E, saturating
   localparam int unsigned OffsetW = AgeW + 1;
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
-  localparam int unsigned SkipIdxW = $clog2(SkipDepth);
-  localparam int unsigned SkipLevelW = $clog2(SkipDepth + 1);
-  localparam int unsigned OrderW = $clog2(QueueDepth + SkipDepth) + 1;
+  // Records past SkipDepth are kept for accepts that cannot repeat on the youngest event held,
+  // after a sync or when its repeat count is full.
+  localparam int unsigned RecordDepth = 2 * SkipDepth;
+  localparam int unsigned SkipIdxW = $clog2(RecordDepth);
+  localparam int unsigned SkipLevelW = $clog2(RecordDepth + 1);
+  localparam int unsigned OrderW = $clog2(QueueDepth + RecordDepth) + 1;
   localparam int unsigned RepeatW = EventW;
   localparam int unsigned WindowIdxW = $clog2(WindowMax);
   localparam int unsigned SettleCycles = 3;
@@ -118,14 +122,19 @@ module plt_match
   logic alloc_entry;
   logic alloc_skip;
   logic alloc_repeat;
+  logic repeat_ok;
+  logic youngest_fresh_q;  // no sync since the youngest event held was allocated
+  logic [QueueLevelW-1:0] count_next;
   logic [QueueIdxW-1:0] youngest_entry;
 
   // SKIP RECORDS
-  skip_info_t [SkipDepth-1:0] skip_info_q;
-  logic [SkipDepth-1:0][RepeatW-1:0] skip_repeat_q;
+  skip_info_t [RecordDepth-1:0] skip_info_q;
+  logic [RecordDepth-1:0][RepeatW-1:0] skip_repeat_q;
   logic [SkipIdxW-1:0] skip_head_q, skip_tail_q;
   logic [SkipLevelW-1:0] skip_level_q;
   logic skip_full;
+  logic record_full;
+  logic [SkipLevelW-1:0] skip_level_next;
   logic skip_pop;
   logic [SkipIdxW-1:0] youngest_skip;
 
@@ -226,13 +235,37 @@ module plt_match
   end
 
   // ALLOCATION
+  // A repeat continues the numbers of the youngest event held, so it is taken only if no sync
+  // came since that event and its repeat count has room. Otherwise a spare record starts a new run.
   assign queue_full = (count_q == QueueLevelW'(QueueDepth));
-  assign skip_full = (skip_level_q == SkipLevelW'(SkipDepth));
-  assign alloc_entry = accept_q.valid && !queue_full;
-  assign alloc_skip = accept_q.valid && queue_full && !skip_full;
-  assign alloc_repeat = accept_q.valid && queue_full && skip_full;
+  assign skip_full = (skip_level_q >= SkipLevelW'(SkipDepth));
+  assign record_full = (skip_level_q == SkipLevelW'(RecordDepth));
   assign youngest_entry = tail_q - 1'b1;
   assign youngest_skip = skip_tail_q - 1'b1;
+  assign repeat_ok = youngest_fresh_q && (youngest_is_skip_q ?
+      (skip_repeat_q[youngest_skip] != '1) : (repeat_q[youngest_entry] != '1));
+  assign alloc_entry = accept_q.valid && !queue_full;
+  assign alloc_skip = accept_q.valid && queue_full && !record_full && (!skip_full || !repeat_ok);
+  assign alloc_repeat = accept_q.valid && queue_full && !alloc_skip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      youngest_fresh_q <= 1'b0;
+    end else if (tb_i.sync) begin
+      youngest_fresh_q <= 1'b0;
+    end else if (alloc_entry || alloc_skip) begin
+      youngest_fresh_q <= 1'b1;
+    end
+  end
+
+  // ROOM FOR AN ACCEPT
+  // The trigger unit issues an accept only while this is high. It counts this cycle's allocation
+  // but no release, and accepts come at least two cycles apart, so an accept issued now finds at
+  // least this much room when it is allocated two cycles later.
+  assign count_next = count_q + QueueLevelW'(alloc_entry);
+  assign skip_level_next = skip_level_q + SkipLevelW'(alloc_skip);
+  assign accept_room_o = (count_next != QueueLevelW'(QueueDepth))
+      || (skip_level_next != SkipLevelW'(RecordDepth));
 
   // PER-ENTRY STATE
   always_comb begin
@@ -282,7 +315,7 @@ module plt_match
 
     // The repeat goes to the youngest item in accept order. That is a queue entry when a slot
     // was freed and taken again after the records filled up.
-    if (alloc_repeat && !youngest_is_skip_q && (repeat_q[youngest_entry] != '1)) begin
+    if (alloc_repeat && !youngest_is_skip_q) begin
       repeat_d[youngest_entry] = repeat_q[youngest_entry] + 1'b1;
     end
 
@@ -398,7 +431,7 @@ module plt_match
         skip_repeat_q[skip_tail_q] <= '0;
         skip_tail_q <= skip_tail_q + 1'b1;
       end
-      if (alloc_repeat && youngest_is_skip_q && (skip_repeat_q[youngest_skip] != '1)) begin
+      if (alloc_repeat && youngest_is_skip_q) begin
         skip_repeat_q[youngest_skip] <= skip_repeat_q[youngest_skip] + 1'b1;
       end
       if (skip_pop) begin
@@ -717,7 +750,8 @@ module plt_match
 
   `PLT_ASSERT(queue_count_bound, count_q <= QueueLevelW'(QueueDepth))
   `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q))
-  `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(SkipDepth))
+  `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(RecordDepth))
+  `PLT_ASSERT(every_accept_held, alloc_repeat |-> repeat_ok)
   `PLT_ASSERT(reserves_within_queue, reserved_q <= count_q)
   `PLT_ASSERT(seal_after_reserve, seal_valid_o |-> reserved_q != '0)
   `PLT_ASSERT(seal_stable, seal_valid_o && !seal_ready_i |=> seal_valid_o && $stable(seal_data_o))

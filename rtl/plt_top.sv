@@ -75,6 +75,7 @@ module plt_top
 
   accept_t accept;
   logic queue_high;
+  logic accept_room;
   logic [QueueLevelW-1:0] queue_level;
   logic [NumSlots-1:0] coverage;
   logic body_valid;
@@ -184,6 +185,7 @@ module plt_top
       .ext_busy_i   (ext_busy_i),
       .derand_high_i(derand_high),
       .queue_high_i (queue_high),
+      .accept_room_i(accept_room),
       .busy_o       (busy_o),
       .accept_int_o (accept),
       .throttled_o  (throttled),
@@ -200,6 +202,7 @@ module plt_top
       .accept_i        (accept),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
+      .accept_room_o   (accept_room),
       .hold_need_o     (hold_need),
       .expire_late_i   (expire_late),
       .walk_req_valid_o(walk_req_valid),

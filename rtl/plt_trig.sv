@@ -16,6 +16,7 @@ module plt_trig
     input  logic                      ext_busy_i,
     input  logic                      derand_high_i,
     input  logic                      queue_high_i,
+    input  logic                      accept_room_i,
     output logic                      busy_o,
     output accept_t                   accept_int_o,
     output logic      [  NumCols-1:0] throttled_o,
@@ -23,6 +24,7 @@ module plt_trig
 );
 
   localparam int unsigned SyncStages = 2;
+  localparam int unsigned VetoW = 3;
   localparam logic [LatencyW-1:0] LowestLatency = LatencyW'(LatencyMin);
   localparam logic [LatencyW-1:0] HighestLatency = LatencyW'(LatencyMax);
 
@@ -33,6 +35,12 @@ module plt_trig
   logic master_start;
   logic [LatencyW-1:0] master_latency;
   trig_mode_e mode;
+  logic change_pending;
+  logic coinc_veto;
+  logic head_veto;
+  logic accept_veto_q;
+  logic [VetoW-1:0] veto_total;
+  logic [VetoW-1:0] veto_backlog_q;
 
   logic accept_sync;
   logic accept_last_q;
@@ -96,11 +104,14 @@ module plt_trig
       .layer_or_i    (layer_or_i),
       .busy_i        (busy_q),
       .ext_busy_i    (ext_busy_sync),
+      .room_i        (accept_room_i),
       .accept_o      (accept_o),
       .start_o       (master_start),
       .latency_o     (master_latency),
       .mode_o        (mode),
-      .veto_o        (veto_o)
+      .pending_o     (change_pending),
+      .veto_o        (coinc_veto),
+      .drop_o        (head_veto)
   );
 
   // SLAVE MODE
@@ -120,15 +131,32 @@ module plt_trig
       accept_last_q  <= 1'b0;
       bin_history_q  <= '0;
       slave_accept_q <= '0;
+      accept_veto_q  <= 1'b0;
     end else begin
       accept_last_q <= accept_sync;
       bin_history_q[0] <= tb_i.bin;
       for (int unsigned s = 1; s < SyncStages; s++) begin
         bin_history_q[s] <= bin_history_q[s-1];
       end
-      slave_accept_q.valid <= accept_rise && (mode == ModeSlave);
+      slave_accept_q.valid <= accept_rise && (mode == ModeSlave) && accept_room_i;
       slave_accept_q.bin <= bin_history_q[SyncStages-1];
       slave_accept_q.latency <= latency;
+      accept_veto_q <= accept_rise && (change_pending || ((mode == ModeSlave) && !accept_room_i));
+    end
+  end
+
+  // VETO COUNT
+  // Up to three vetoes can fall in one cycle, and the counter takes one event per cycle, so the
+  // others are held back. Together they come at less than one per cycle.
+  assign veto_total = veto_backlog_q + VetoW'(coinc_veto) + VetoW'(head_veto)
+      + VetoW'(accept_veto_q);
+  assign veto_o = (veto_total != '0);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      veto_backlog_q <= '0;
+    end else begin
+      veto_backlog_q <= veto_total - VetoW'(veto_o);
     end
   end
 
@@ -150,6 +178,8 @@ module plt_trig
 
   // ASSERTIONS
   `PLT_ASSERT(one_accept_source, !(master_start && slave_accept_q.valid))
+  `PLT_ASSERT(edge_taken_or_vetoed, !(slave_accept_q.valid && accept_veto_q))
+  `PLT_ASSERT(veto_backlog_bound, veto_backlog_q <= VetoW'(4))
   `PLT_ASSERT(accept_int_single_pulse, accept_int_o.valid |=> !accept_int_o.valid)
   `PLT_ASSERT(accept_int_with_accept_rise, master_start == $rose(accept_o))
   `PLT_ASSERT(accept_latency_in_range,

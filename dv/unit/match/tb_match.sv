@@ -59,6 +59,7 @@ module tb_match;
   accept_t accept;
   logic queue_high;
   logic [QueueLevelW-1:0] queue_level;
+  logic accept_room;
   logic [NumRegions-1:0] hold_need;
   logic [NumRegions-1:0] expire_late;
   logic [NumRegions-1:0] walk_req_valid;
@@ -88,6 +89,7 @@ module tb_match;
       .accept_i        (accept),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
+      .accept_room_o   (accept_room),
       .hold_need_o     (hold_need),
       .expire_late_i   (expire_late),
       .walk_req_valid_o(walk_req_valid),
@@ -165,6 +167,7 @@ module tb_match;
   int records_open = 0;  // skip records not yet fully on the body port
   bit youngest_is_record = 1'b0;
   int youngest_ordinal = -1;
+  bit youngest_fresh = 1'b0;  // no sync since the youngest event held
   int record_ordinals[$];  // open records, oldest first
   bit [NumSlots-1:0] coverage_model = '0;
   int coverage_pending[$];  // ordinal of the accept to apply next cycle
@@ -594,18 +597,25 @@ module tb_match;
     ev.header_end = ev.end_label;
     ev.header_window = ev.window;
 
+    // A repeat must continue the numbers of the event it repeats, so after a sync a spare
+    // record starts a new run.
     if (queue_model + (alloc_pending >= 0 ? 1 : 0) < int'(QueueDepth)) begin
       ev.kind = KindQueued;
       queued_ordinals.push_back(ev.ordinal);
       youngest_is_record = 1'b0;
       youngest_ordinal = ev.ordinal;
+      youngest_fresh = 1'b1;
       alloc_pending = ev.ordinal;
-    end else if (records_open < int'(SkipDepth)) begin
+    end else if (records_open < int'(SkipDepth) || !youngest_fresh) begin
+      if (records_open >= 2 * int'(SkipDepth)) begin
+        fail($sformatf("accept %0d sent with no record left", ev.event_num));
+      end
       ev.kind = KindRecord;
       records_open++;
       record_ordinals.push_back(ev.ordinal);
       youngest_is_record = 1'b1;
       youngest_ordinal   = ev.ordinal;
+      youngest_fresh     = 1'b1;
     end else begin
       event_c owner = events[youngest_ordinal];
       ev.kind  = KindRepeat;
@@ -915,6 +925,7 @@ module tb_match;
     if (tb.sync) begin
       process_sync();
       event_count = 0;
+      youngest_fresh = 1'b0;
     end
 
     // Coverage, level and pulse expectations, one cycle late as in the design
@@ -1277,6 +1288,8 @@ module tb_match;
       end
     end
 
+    sync_while_full();
+
     drain();
     repeat (20) @(posedge clk);
 
@@ -1313,6 +1326,52 @@ module tb_match;
     $display("PASS tb_match");
     $finish;
   end
+
+  // Queue and skip records full across syncs, with the frame side stalled. Every frame must carry
+  // the number its accept got from the count above, restarting at 0 after each sync, in accept
+  // order. Once the spare records are used up the design must refuse further accepts.
+  task automatic sync_while_full();
+    int runs = 0;
+    $display("phase: sync while full");
+    wait_bins(300);
+    body_stall = 1'b1;
+    for (int n = 0; n < int'(QueueDepth + SkipDepth) + 4; n++) begin
+      send_accept(60, random_range(1, 8), 50);
+    end
+    if (queue_model != int'(QueueDepth) || records_open != int'(SkipDepth)) begin
+      fail($sformatf("queue %0d and records %0d not full", queue_model, records_open));
+    end
+    send_sync();
+    for (int n = 0; n < 5; n++) begin
+      send_accept(60, random_range(1, 8), 50);
+    end
+    send_sync();
+    send_sync();
+    for (int n = 0; n < 3; n++) begin
+      send_accept(40, random_range(1, 8), 30);
+    end
+
+    // Use up the spare records, one sync and two accepts each
+    while (accept_room && runs < 2 * int'(SkipDepth)) begin
+      send_sync();
+      send_accept(60, 2, 50);
+      if (accept_room) begin
+        send_accept(60, 3, 50);
+      end
+      runs++;
+    end
+    if (records_open != 2 * int'(SkipDepth) || accept_room) begin
+      fail($sformatf("room %0d with %0d records held", accept_room, records_open));
+    end
+    $display("sync while full: %0d records held after %0d more syncs", records_open, runs);
+
+    wait_bins(10);
+    body_stall = 1'b0;
+    wait_bins(400);
+    if (!accept_room) begin
+      fail("no room after the frame side drained");
+    end
+  endtask
 
   // WATCHDOG
   initial begin

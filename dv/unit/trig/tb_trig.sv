@@ -41,6 +41,7 @@ module tb_trig;
   logic ext_busy;
   logic derand_high;
   logic queue_high;
+  logic room;
   logic busy;
   accept_t accept_int;
   logic [NumCols-1:0] throttled;
@@ -59,6 +60,7 @@ module tb_trig;
       .ext_busy_i   (ext_busy),
       .derand_high_i(derand_high),
       .queue_high_i (queue_high),
+      .accept_room_i(room),
       .busy_o       (busy),
       .accept_int_o (accept_int),
       .throttled_o  (throttled),
@@ -113,6 +115,7 @@ module tb_trig;
   int sync_rate;  // per 10000 cycles
   int config_change;  // latency and mode changes under traffic
   int reset_traffic;
+  int room_rate;  // cycles per 100 without room in the trigger queue
 
   // STIMULUS STATE
   logic [NumLayers-1:0] layer_future[Future];
@@ -148,6 +151,7 @@ module tb_trig;
   logic group_last;
   longint decide_queue[$];
   longint veto_queue[$];
+  int veto_backlog;
   master_accept_t master_queue[$];
   master_accept_t unmatched[$];
   slave_accept_t slave_queue[$];
@@ -169,6 +173,13 @@ module tb_trig;
   longint veto_ext;
   longint veto_change;
   longint veto_change_in_flight;
+  longint veto_accept_edge;
+  longint veto_room_master;
+  longint veto_room_slave;
+  longint vetoes_seen;
+  longint edges_driven;
+  longint slave_seen;
+  longint master_seen;
   longint resets_in_flight;
   longint throttle_events;
   longint fast_or_cycles;
@@ -254,6 +265,7 @@ module tb_trig;
     if (flight_count(cyc) != 0) resets_in_flight++;
     decide_queue.delete();
     veto_queue.delete();
+    veto_backlog = 0;
     master_queue.delete();
     unmatched.delete();
     slave_queue.delete();
@@ -290,10 +302,16 @@ module tb_trig;
 
     if (busy !== busy_drive_hist[slot(cyc-1)]) fail("busy_o differs from the model");
 
-    if (veto !== ((veto_queue.size() != 0) && (veto_queue[0] == cyc))) begin
+    // Vetoes that fall in one cycle leave one per cycle
+    while ((veto_queue.size() != 0) && (veto_queue[0] == cyc)) begin
+      void'(veto_queue.pop_front());
+      veto_backlog++;
+    end
+    if (veto !== (veto_backlog != 0)) begin
       fail($sformatf("veto_o %b, model disagrees", veto));
     end
-    if (veto) void'(veto_queue.pop_front());
+    if (veto) veto_backlog--;
+    if (veto) vetoes_seen++;
 
     while ((master_queue.size() != 0) && (master_queue[0].due + PulseCycles <= cyc)) begin
       void'(master_queue.pop_front());
@@ -317,6 +335,11 @@ module tb_trig;
       expect_int.latency = LatencyW'(slave_queue[0].latency);
       void'(slave_queue.pop_front());
       phase_slave++;
+    end
+
+    if (accept_int.valid) begin
+      if (accept_out && !accept_out_last) master_seen++;
+      else slave_seen++;
     end
 
     // Exact latency, measured from the completing edge the model saw
@@ -443,13 +466,15 @@ module tb_trig;
     // Slave accepts, high and low for at least two cycles
     if (slave_traffic != 0) begin
       if (cyc >= accept_next) begin
-        accept_in   = !accept_in;
+        accept_in = !accept_in;
+        if (accept_in) edges_driven++;
         accept_next = cyc + (accept_in ? ahead(2, 6) : ahead(2, 80));
       end
     end else begin
       accept_in = 1'b0;
     end
     if (chance(sync_rate, 10000)) sync_request = 1'b1;
+    room = !chance(room_rate, 100);
 
     // Latency and mode changes under traffic
     if ((config_change != 0) && (cyc >= config_next)) begin
@@ -549,7 +574,29 @@ module tb_trig;
 
     // Slave accepts
     accept_rise = accept_hist[slot(cyc-SyncCycles)] && !accept_hist[slot(cyc-SyncCycles-1)];
-    if (accept_rise && (mode_active == ModeSlave)) begin
+    if (accept_rise && (mode_active == ModeMaster) && pending) begin
+      veto_queue.push_back(cyc + 1);
+      veto_accept_edge++;
+    end
+    if (accept_rise && (mode_active == ModeSlave) && !room) begin
+      veto_queue.push_back(cyc + 1);
+      veto_room_slave++;
+    end
+
+    // An accept due next cycle with no room in the queue is vetoed instead
+    if (!room) begin
+      foreach (master_queue[i]) begin
+        if (master_queue[i].due == cyc + 1) begin
+          master_queue.delete(i);
+          void'(unmatched.pop_front());
+          veto_queue.push_back(cyc + 1);
+          veto_room_master++;
+          break;
+        end
+      end
+    end
+
+    if (accept_rise && (mode_active == ModeSlave) && room) begin
       slave_accept_t entry;
       entry.at = cyc + 1;
       entry.bin = bin_hist[slot(cyc-SyncCycles)];
@@ -602,6 +649,7 @@ module tb_trig;
     sync_rate = 0;
     config_change = 0;
     reset_traffic = 0;
+    room_rate = 0;
   endtask
 
   task automatic restart(cfg_t setting);
@@ -667,6 +715,67 @@ module tb_trig;
     return setting;
   endfunction
 
+  // Fill the delay line in master mode, then switch to slave mode while accept_i toggles. Every
+  // driven edge must come out as a slave accept or a veto, and the accepts in flight still leave
+  // at 8L, which the model checks cycle by cycle. With tracks the layer vetoes fall in the same
+  // window, so the count is left to the model.
+  task automatic master_to_slave(bit with_tracks);
+    cfg_t setting;
+    longint vetoes_start;
+    longint slave_start;
+    longint master_start;
+    longint edge_vetoes_start;
+    int in_flight;
+
+    quiet_knobs();
+    foreach (cable_delay[l]) cable_delay[l] = 0;
+    burst_period = 16;
+    setting = master_cfg(1, 2, LatencyMax, DeadTimeMin);
+    restart(setting);
+    cycles(int'(BinCycles * LatencyMax) / 2);
+    burst_period = 0;
+    if (with_tracks) begin
+      track_rate = 80;
+      noise_rate = 200;
+    end
+    cycles(8);
+    in_flight = unmatched.size();
+    if (in_flight < 20) fail($sformatf("only %0d coincidences in flight", in_flight));
+
+    edges_driven = 0;
+    vetoes_start = vetoes_seen;
+    slave_start = slave_seen;
+    master_start = master_seen;
+    edge_vetoes_start = veto_accept_edge;
+    slave_traffic = 1;
+    setting.mode = ModeSlave;
+    change_cfg(setting);
+    cycles(int'(BinCycles * LatencyMax) + 600);
+    track_rate = 0;
+    noise_rate = 0;
+    slave_traffic = 0;
+    cycles(40);
+
+    if (master_seen - master_start != longint'(in_flight)) begin
+      fail($sformatf("%0d of %0d accepts in flight left", master_seen - master_start, in_flight));
+    end
+    if (unmatched.size() != 0) fail("accepts in flight never left");
+    if (veto_accept_edge == edge_vetoes_start) fail("no accept_i edge met the pending change");
+    if (slave_seen == slave_start) fail("no slave accept after the change");
+    if (!with_tracks && (edges_driven != (slave_seen - slave_start) + (vetoes_seen - vetoes_start)))
+    begin
+      fail($sformatf(
+           "%0d accept_i edges, %0d slave accepts and %0d vetoes",
+           edges_driven,
+           slave_seen - slave_start,
+           vetoes_seen - vetoes_start
+           ));
+    end
+    $display("%-28s %7d in flight, %0d edges: %0d accepts, %0d vetoed",
+             $sformatf("master to slave%s", with_tracks ? ", tracks" : ""), in_flight,
+             edges_driven, slave_seen - slave_start, veto_accept_edge - edge_vetoes_start);
+  endtask
+
   // MAIN
   initial begin
     cfg_t setting;
@@ -692,6 +801,16 @@ module tb_trig;
     reset_request = 1'b0;
     release_request = 1'b0;
     cfg_request = 1'b0;
+    veto_backlog = 0;
+    veto_accept_edge = 0;
+    veto_room_master = 0;
+    veto_room_slave = 0;
+    room = 1'b1;
+    room_rate = 0;
+    vetoes_seen = 0;
+    edges_driven = 0;
+    slave_seen = 0;
+    master_seen = 0;
     offset_min = 1 << 30;
     offset_max = -(1 << 30);
     span_min = 1 << 30;
@@ -812,6 +931,23 @@ module tb_trig;
     run("latency and mode changes", 120000);
     if (veto_change_in_flight == 0) fail("no change was held back by coincidences in flight");
 
+    // NO ROOM IN THE TRIGGER QUEUE
+    quiet_knobs();
+    track_rate = 60;
+    room_rate  = 30;
+    restart(master_cfg(4, 2, 40, DeadTimeMin));
+    run("no room, master", 20000);
+    setting = CfgReset;
+    slave_traffic = 1;
+    room_rate = 30;
+    restart(setting);
+    run("no room, slave", 20000);
+    if ((veto_room_master == 0) || (veto_room_slave == 0)) fail("no accept met a full queue");
+
+    // MASTER TO SLAVE WITH ACCEPT EDGES
+    master_to_slave(1'b0);
+    master_to_slave(1'b1);
+
     // SETTINGS OUT OF RANGE
     quiet_knobs();
     track_rate = 60;
@@ -869,6 +1005,9 @@ module tb_trig;
     $display("  offset from 8L: min %0d, max %0d cycles", offset_min, offset_max);
     $display("vetoes: dead time %0d, busy %0d, ext_busy %0d, settings pending %0d (%0d in flight)",
              veto_dead, veto_busy, veto_ext, veto_change, veto_change_in_flight);
+    $display("accept_i edges vetoed while a change was pending: %0d", veto_accept_edge);
+    $display("accepts vetoed for a full trigger queue: master %0d, slave %0d", veto_room_master,
+             veto_room_slave);
     $display("delay line peak %0d entries, resets with accepts in flight %0d", flight_max,
              resets_in_flight);
     if ((offset_min != 0) || (offset_max != 0)) fail("latency not exact");
