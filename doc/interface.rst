@@ -133,8 +133,8 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
   Events and frames). In slave mode this applies to the ``accept_i`` edge. In master mode it is decided
   when the accept is due, and ``accept_o`` then stays low for it.
 
-A vetoed coincidence or ``accept_i`` edge is not an accept. It gets no event number and no frame, and it is
-not counted in ``CNT_ACCEPT``.
+Whatever vetoes it, a coincidence, a due accept or an ``accept_i`` edge that is vetoed is not an accept. It
+gets no event number and no frame, and it is not counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
 mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
