@@ -73,6 +73,17 @@ $(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/top/sim $(PYTHON)
 
 test: unit top
 
+# TARGET 3 OVER THE WHOLE MATRIX
+# The census test of the mask unit with every column visited, which takes minutes, so it runs
+# outside CI. make unit-mask keeps the 64-column run.
+.PHONY: target3-full
+
+target3-full:
+	@mkdir -p $(BUILD)/target3-full
+	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/target3-full -o sim --top-module tb_mask \
+	  -GCensusSweepColumns=256 -f dv/unit/mask/files.f dv/unit/mask/tb_mask.sv
+	cd $(BUILD)/target3-full && ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/mask +target3_only
+
 # COVERAGE
 # Every unit and top-level test is rebuilt with line and cover-property coverage and run with the
 # plusargs of make test. A failed run leaves a marker instead of stopping make, and dv/coverage.py

@@ -248,10 +248,29 @@ within 8 us.
 The same sweep reads every golden word. A single-bit error is corrected and written back. A word with a
 double-bit error is rewritten as all masked, its address is latched and an interrupt is raised.
 
-The noise census watches one column (256 pixels) at a time for the programmed dwell. A hit of a watched
-pixel is counted only if no accept window covered its bin. At the end of the dwell every pixel with more
-than the programmed number of counted hits is masked in the golden mask, logged, and its column is reloaded.
-The census then moves to the next column. A census sweep is 256 dwells.
+Noise census
+------------
+
+The noise census watches one column (256 pixels) at a time for the programmed dwell. Every hit of that
+column that passes the golden-mask check enters an 8-entry census queue with its bin. A hit is counted only
+if no accept window covers its bin. This is known once the bin is 109 bins old (the check age), because no
+accept with L up to 100 and W up to 8 can cover an older bin. Each entry is therefore checked when its own
+bin reaches the check age, regardless of its place in the queue, and one entry is checked per cycle. The
+check age does not depend on the programmed L and W, so writing them during a dwell does not change which
+hits are counted.
+
+At the end of the dwell the census takes no more hits and waits until its queue is empty, which takes at
+most 110 bins. Every pixel with more than the programmed number of counted hits is then masked in the
+golden mask and logged, and its column is reloaded. The census then moves to the next column. A census
+sweep is 256 dwells.
+
+A hit that cannot be checked against the coverage of its bin is dropped and not counted. This happens when
+it finds the queue full, or when its bin is not live (see Time base) on arrival or stops being live before
+the check, after a sync for example. Each drop is counted in ``STATUS.census_drops``. We drop such hits
+rather than size the queue for the worst case. A shower cluster can put a few hundred hits into one column
+within a bin, and each would wait for the check age, while a noisy pixel at 100 kHz has on average 0.2 hits
+waiting. A dropped hit of a noisy pixel only delays its masking, but a hit counted without its check could
+mask a quiet pixel of a cluster that lies in a trigger window.
 
 Where requests meet
 -------------------

@@ -85,7 +85,7 @@ ignore writes.
      - ``STATUS``
      - RO
      - input
-     - Busy, mask initialization done, census log overflow, census column
+     - Busy, mask initialization done, census log overflow, census column, census drops
    * - 0x084
      - ``LEVEL``
      - RO
@@ -259,6 +259,11 @@ The status registers show the inputs of the cycle in which the read is sampled.
      - Bits
      - Field
      - Meaning
+   * - ``STATUS``
+     - 23:16
+     - ``census_drops``
+     - Census hits dropped without a coverage check since the census was last enabled, saturating at
+       255
    * - ``STATUS``
      - 15:8
      - ``census_col``

@@ -25,21 +25,28 @@ module plt_census
     input  logic                 write_done_i,
 
     // LOG
-    output census_log_t                  census_log_o,
-    input  logic                         census_log_pop_i,
-    output logic                         census_log_overflow_o,
-    output logic        [GlobalColW-1:0] census_col_o,
-    output logic                         census_mask_o
+    output census_log_t                   census_log_o,
+    input  logic                          census_log_pop_i,
+    output logic                          census_log_overflow_o,
+    output logic        [ GlobalColW-1:0] census_col_o,
+    output logic                          census_mask_o,
+    output logic        [CensusDropW-1:0] census_drops_o
 );
 
   localparam int unsigned CountW = 8;
   localparam int unsigned HitDepth = 8;
+  localparam int unsigned DropIncW = $clog2(HitDepth + 2);
   localparam int unsigned LogDepth = 16;
   localparam int unsigned WordsPerCol = NumRows / MaskDataW;
   localparam int unsigned WordIdxW = $clog2(WordsPerCol);
   localparam int unsigned PixelIdxW = $clog2(MaskDataW);
   localparam int unsigned DwellW = $bits(cfg_i.census_dwell);
-  localparam logic [BinW-1:0] WaitLimit = 8'd126;  // keeps a bin inside the coverage map
+
+  // No accept can cover a bin older than this, whatever L and W are, so its coverage bit is final.
+  // A fixed age keeps the check right across a change of L or W.
+  localparam logic [BinW-1:0] FinalAge = BinW'(LatencyMax + WindowMax);
+
+  `PLT_ASSERT_STATIC(final_age_in_horizon, LatencyMax + WindowMax + 1 < Horizon)
 
   typedef enum logic [2:0] {
     CensusIdle  = 3'd0,
@@ -71,22 +78,37 @@ module plt_census
   logic overflow_q;
   logic [NumRows-1:0][CountW-1:0] counts_q;
   logic clear_counts;
+  logic census_start;
 
   // INTAKE
   census_tap_t tap;
   logic tap_match;
+  logic [BinW-1:0] tap_age;
+  logic tap_live;
   logic hit_push;
-  logic hit_bypass;
-  logic hit_in_ready;
-  census_hit_t hit_in;
-  logic hit_out_valid;
-  census_hit_t hit_out;
-  logic [$clog2(HitDepth+1)-1:0] hit_level;
-  logic hit_pop;
-  logic hit_flush;
-  logic [BinW-1:0] wait_bins;
-  logic [BinW-1:0] head_age;
-  logic head_ready;
+  logic tap_drop;
+  logic queue_flush;
+
+  // HIT QUEUE
+  logic [HitDepth-1:0] entry_valid_q, entry_valid_d;
+  census_hit_t [HitDepth-1:0] entry_q;
+  logic [HitDepth-1:0][BinW-1:0] entry_age;
+  logic [HitDepth-1:0] entry_stale;
+  logic [HitDepth-1:0] entry_ready;
+  logic [HitDepth-1:0] entry_free;
+  logic [HitDepth-1:0] push_onehot;
+
+  // CHECK
+  logic [HitDepth-1:0] pick_onehot;
+  logic pick_valid;
+  census_hit_t pick_hit;
+  logic [BinW-1:0] pick_age;
+  logic pick_covered;
+
+  // DROPS
+  logic [DropIncW-1:0] drop_inc_d, drop_inc_q;
+  logic [CensusDropW:0] drop_sum;
+  logic [CensusDropW-1:0] drops_q;
 
   // COUNTING
   logic count_valid_q;
@@ -117,44 +139,104 @@ module plt_census
     return index;
   endfunction
 
+  function automatic logic [HitDepth-1:0] lowest_onehot(logic [HitDepth-1:0] bits);
+    return bits & (~bits + 1'b1);
+  endfunction
+
   // INTAKE
-  // A hit waits until its bin is older than L + W, when every accept that could cover it has
-  // been seen. A hit that finds the queue full is counted at once, because only a very hot
-  // pixel fills it.
+  // A hit of a bin that is not live has no coverage bit of its own, and a hit that finds the
+  // queue full cannot wait for one. Both are dropped uncounted, because a hit counted without
+  // its own check can mask a quiet pixel inside a cluster.
   assign tap = tap_i[col_q[GlobalColW-1-:RegionW]];
   assign tap_match = (state_q == CensusCount) && tap.valid && (tap.col == col_q[ColW-1:0]);
-  assign hit_push = tap_match && hit_in_ready;
-  assign hit_bypass = tap_match && !hit_in_ready;
-  assign hit_in = '{row: tap.row, bin: tap.bin};
-  assign hit_flush = (state_q == CensusIdle);
+  assign tap_age = tb_i.bin - tap.bin;
+  assign tap_live = tb_i.live_any && (tap_age <= tb_i.live_max);
+  assign entry_free = ~entry_valid_q;
+  assign push_onehot = lowest_onehot(entry_free);
+  assign hit_push = tap_match && tap_live && (entry_free != '0);
+  assign tap_drop = tap_match && !hit_push;
+  assign queue_flush = (state_q == CensusIdle);
 
-  always_comb begin
-    wait_bins = BinW'(cfg_i.latency) + BinW'(cfg_i.window);
-    if (wait_bins > WaitLimit) begin
-      wait_bins = WaitLimit;
+  // HIT QUEUE
+  // Every entry waits for its own bin to pass FinalAge and is checked then, in any order. An
+  // entry whose bin stops being live before its check is dropped, so no entry outlives the
+  // horizon and its coverage slot is never read for a newer bin.
+  for (genvar i = 0; i < HitDepth; i++) begin : g_entry
+    logic entry_live;
+
+    assign entry_age[i] = tb_i.bin - entry_q[i].bin;
+    assign entry_live = tb_i.live_any && (entry_age[i] <= tb_i.live_max);
+    assign entry_stale[i] = entry_valid_q[i] && !entry_live && !queue_flush;
+    assign entry_ready[i] = entry_valid_q[i] && entry_live && (entry_age[i] > FinalAge)
+        && !queue_flush;
+
+    always_ff @(posedge clk_i) begin
+      if (hit_push && push_onehot[i]) begin
+        entry_q[i] <= '{row: tap.row, bin: tap.bin};
+      end
     end
   end
 
-  assign head_age = tb_i.bin - hit_out.bin;
-  assign head_ready = hit_out_valid && (head_age > wait_bins);
-  assign hit_pop = head_ready && !hit_bypass
-      && ((state_q == CensusCount) || (state_q == CensusDrain));
+  always_comb begin
+    entry_valid_d = entry_valid_q & ~entry_stale & ~pick_onehot;
+    if (hit_push) begin
+      entry_valid_d = entry_valid_d | push_onehot;
+    end
+    if (queue_flush) begin
+      entry_valid_d = '0;
+    end
+  end
 
-  plt_fifo #(
-      .Width($bits(census_hit_t)),
-      .Depth(HitDepth)
-  ) u_hit_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (hit_flush),
-      .in_valid_i (hit_push),
-      .in_ready_o (hit_in_ready),
-      .in_data_i  (hit_in),
-      .out_valid_o(hit_out_valid),
-      .out_ready_i(hit_pop),
-      .out_data_o (hit_out),
-      .level_o    (hit_level)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      entry_valid_q <= '0;
+    end else begin
+      entry_valid_q <= entry_valid_d;
+    end
+  end
+
+  // CHECK
+  assign pick_onehot = lowest_onehot(entry_ready);
+  assign pick_valid  = (entry_ready != '0);
+
+  always_comb begin
+    pick_hit = '0;
+    for (int unsigned i = 0; i < HitDepth; i++) begin
+      if (pick_onehot[i]) begin
+        pick_hit = entry_q[i];
+      end
+    end
+  end
+
+  assign pick_age = tb_i.bin - pick_hit.bin;
+  assign pick_covered = coverage_i[pick_hit.bin[SlotW-1:0]];
+
+  // DROPS
+  always_comb begin
+    drop_inc_d = DropIncW'(tap_drop);
+    for (int unsigned i = 0; i < HitDepth; i++) begin
+      drop_inc_d = drop_inc_d + DropIncW'(entry_stale[i]);
+    end
+  end
+
+  assign census_start = (state_q == CensusIdle) && cfg_i.census_enable && init_done_i;
+  assign drop_sum = {1'b0, drops_q} + (CensusDropW + 1)'(drop_inc_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_inc_q <= '0;
+      drops_q <= '0;
+    end else begin
+      drop_inc_q <= drop_inc_d;
+      if (census_start) begin
+        drops_q <= '0;
+      end else if (drop_sum[CensusDropW]) begin
+        drops_q <= '1;
+      end else begin
+        drops_q <= drop_sum[CensusDropW-1:0];
+      end
+    end
+  end
 
   // COUNTERS
   assign count_next   = counts_q[count_row_q] + CountW'(counts_q[count_row_q] != '1);
@@ -166,8 +248,8 @@ module plt_census
       count_row_q <= '0;
       counts_q <= '0;
     end else begin
-      count_valid_q <= hit_bypass || (hit_pop && !coverage_i[hit_out.bin[SlotW-1:0]]);
-      count_row_q   <= hit_bypass ? tap.row : hit_out.row;
+      count_valid_q <= pick_valid && !pick_covered;
+      count_row_q   <= pick_hit.row;
       if (clear_counts) begin
         counts_q <= '0;
       end else if (count_valid_q) begin
@@ -214,7 +296,7 @@ module plt_census
         end
         CensusDrain: begin
           word_q <= '0;
-          if (!hit_out_valid && !count_valid_q) begin
+          if ((entry_valid_q == '0) && !count_valid_q) begin
             state_q <= CensusScan;
           end
         end
@@ -291,17 +373,38 @@ module plt_census
   assign census_log_overflow_o = overflow_q;
   assign census_col_o = col_q;
   assign census_mask_o = log_push;
+  assign census_drops_o = drops_q;
 
-  assign unused_inputs = ^{tb_i.word_tick, tb_i.sync, tb_i.live_any, tb_i.live_max, cfg_i};
+  assign unused_inputs = ^{tb_i.word_tick, tb_i.sync, cfg_i};
 
   // ASSERTIONS
-  `PLT_ASSERT(bypass_only_when_full, hit_bypass |-> 32'(hit_level) == HitDepth)
-  `PLT_ASSERT(write_held, write_valid_o && !write_ready_i |=> write_valid_o && $stable
-                          (write_addr_o) && $stable(write_set_o))
+  // verilog_format: off
+  `PLT_ASSERT(push_into_free_entry, hit_push |-> (push_onehot & entry_valid_q) == '0)
+  `PLT_ASSERT(drop_only_when_full_or_dead, tap_drop |-> entry_valid_q == '1 || !tap_live)
+  `PLT_ASSERT(one_check_per_cycle, $onehot0(pick_onehot))
+  `PLT_ASSERT(check_leaves_queue, pick_valid |-> (pick_onehot & entry_valid_d) == '0)
+  `PLT_ASSERT(check_own_bin,
+              pick_valid |-> pick_age > FinalAge && pick_age < BinW'(Horizon) && tb_i.live_any)
+  `PLT_ASSERT(count_after_own_check,
+              count_valid_q |-> $past(pick_valid) && !$past(pick_covered)
+                                && $past(pick_age) > FinalAge && $past(pick_age) < BinW'(Horizon)
+                                && count_row_q == $past(pick_hit.row))
+  `PLT_ASSERT(flush_empties_queue, queue_flush |=> entry_valid_q == '0)
+  `PLT_ASSERT(queue_idle_outside_dwell,
+              !(state_q inside {CensusCount, CensusDrain}) |-> !hit_push && !tap_drop && !pick_valid)
+  `PLT_ASSERT(drops_saturate, !$past(census_start) |-> drops_q >= $past(drops_q))
+  `PLT_ASSERT(write_held,
+              write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_addr_o)
+                                                  && $stable(write_set_o))
   `PLT_ASSERT(done_after_write, write_done_i |-> state_q == CensusWait)
   `PLT_ASSERT(log_pop_when_valid, census_log_pop_i |-> log_out_valid)
   `PLT_ASSERT(log_level_bound, 32'(log_level) <= LogDepth)
   `PLT_ASSERT(column_in_range, 32'(col_q) < NumColumns)
-  `PLT_ASSERT(drain_takes_no_hits, state_q != CensusCount |-> !hit_push && !hit_bypass)
+
+  for (genvar i = 0; i < HitDepth; i++) begin : g_entry_check
+    `PLT_ASSERT(entry_within_horizon,
+                entry_valid_q[i] && tb_i.live_any |-> entry_age[i] <= BinW'(Horizon))
+  end
+  // verilog_format: on
 
 endmodule

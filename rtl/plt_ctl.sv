@@ -212,6 +212,7 @@ module plt_ctl
 
     status_read = '0;
     status_read.census_col = status_i.census_col;
+    status_read.census_drops = status_i.census_drops;
     status_read.census_overflow = status_i.census_log_overflow;
     status_read.init_done = status_i.init_done;
     status_read.busy = status_i.busy;

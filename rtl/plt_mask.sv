@@ -35,6 +35,7 @@ module plt_mask
     input  logic                                   census_log_pop_i,
     output logic           [       GlobalColW-1:0] census_col_o,
     output logic                                   census_log_overflow_o,
+    output logic           [      CensusDropW-1:0] census_drops_o,
     output logic                                   ecc_double_o,
     output logic           [RegionW+MaskAddrW-1:0] ecc_double_addr_o,
 
@@ -177,7 +178,8 @@ module plt_mask
       .census_log_pop_i     (census_log_pop_i),
       .census_log_overflow_o(census_log_overflow_o),
       .census_col_o         (census_col_o),
-      .census_mask_o        (census_mask_o)
+      .census_mask_o        (census_mask_o),
+      .census_drops_o       (census_drops_o)
   );
 
   // HOST ACCESS

@@ -72,6 +72,7 @@ package plt_pkg;
   localparam int unsigned MaskCodeW = MaskDataW + MaskCheckW;
   localparam int unsigned MaskLookupLatency = 2;
   localparam int unsigned ChainW = 8;
+  localparam int unsigned CensusDropW = 8;  // census hits dropped unchecked, saturating
 
   // HOST
   localparam int unsigned ApbAddrW = 12;
@@ -298,6 +299,7 @@ package plt_pkg;
     logic init_done;
     logic [GlobalColW-1:0] census_col;
     logic census_log_overflow;
+    logic [CensusDropW-1:0] census_drops;
     logic ecc_double;  // pulse, with its address
     logic [RegionW+MaskAddrW-1:0] ecc_double_addr;
   } status_t;

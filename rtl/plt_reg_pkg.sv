@@ -137,7 +137,8 @@ package plt_reg_pkg;
   } irq_reg_t;
 
   typedef struct packed {
-    logic [15:0] reserved1;
+    logic [7:0] reserved1;
+    logic [7:0] census_drops;
     logic [7:0] census_col;
     logic [4:0] reserved0;
     logic census_overflow;

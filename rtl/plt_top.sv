@@ -98,6 +98,7 @@ module plt_top
   logic census_log_pop;
   logic [GlobalColW-1:0] census_col;
   logic census_log_overflow;
+  logic [CensusDropW-1:0] census_drops;
   logic ecc_double;
   logic [RegionW+MaskAddrW-1:0] ecc_double_addr;
   logic [NumRegions-1:0] col_reload;
@@ -262,6 +263,7 @@ module plt_top
       .census_log_pop_i     (census_log_pop),
       .census_col_o         (census_col),
       .census_log_overflow_o(census_log_overflow),
+      .census_drops_o       (census_drops),
       .ecc_double_o         (ecc_double),
       .ecc_double_addr_o    (ecc_double_addr),
       .col_reload_o         (col_reload),
@@ -290,6 +292,7 @@ module plt_top
   assign status.init_done = init_done;
   assign status.census_col = census_col;
   assign status.census_log_overflow = census_log_overflow;
+  assign status.census_drops = census_drops;
   assign status.ecc_double = ecc_double;
   assign status.ecc_double_addr = ecc_double_addr;
 

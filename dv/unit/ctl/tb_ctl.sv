@@ -507,6 +507,7 @@ module tb_ctl;
         status.init_done = 1'($urandom);
         status.census_col = 8'($urandom);
         status.census_log_overflow = 1'($urandom);
+        status.census_drops = 8'($urandom);
       end
       status.ecc_double = ($urandom_range(0, 30) == 0);
       status.ecc_double_addr = 11'($urandom);
@@ -563,6 +564,7 @@ module tb_ctl;
         if (request.write) begin
           expected_error = 1'b1;
         end else if (target.kind == KindStatus) begin
+          expected_data[23:16] = status_at[s].census_drops;
           expected_data[15:8] = status_at[s].census_col;
           expected_data[2] = status_at[s].census_log_overflow;
           expected_data[1] = status_at[s].init_done;

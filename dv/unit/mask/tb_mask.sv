@@ -19,7 +19,8 @@ module tb_mask;
 
   // The census visits only the first 64 columns here, to keep the run near 30 s. Every pixel
   // still makes hits, and only noisy pixels of visited columns count towards the target.
-  localparam int unsigned CensusSweepColumns = 64;
+  // make target3-full sets 256.
+  parameter int unsigned CensusSweepColumns = 64;
   localparam real NoisyRateHz = 100.0e3;
   localparam real QuietRateHz = 1.0;
   localparam real BinSeconds = 20.0e-9;
@@ -56,6 +57,7 @@ module tb_mask;
   logic [NumRegions-1:0] ecc_corrected;
   logic [NumRegions-1:0] ecc_uncorrectable;
   logic census_mask;
+  logic [CensusDropW-1:0] census_drops;
 
   plt_mask #(
       .CensusColumns(CensusSweepColumns)
@@ -89,7 +91,8 @@ module tb_mask;
       .latch_mismatch_o     (latch_mismatch),
       .ecc_corrected_o      (ecc_corrected),
       .ecc_uncorrectable_o  (ecc_uncorrectable),
-      .census_mask_o        (census_mask)
+      .census_mask_o        (census_mask),
+      .census_drops_o       (census_drops)
   );
 
   // CLOCK, TIME BASE AND WATCHDOG
@@ -993,10 +996,11 @@ module tb_mask;
 
   // TEST: CENSUS RULES
   // Column 0 of the census with a dwell of 64 bins, threshold 3, L = 30 and W = 4.
-  task automatic send_tap(int global_col, int row, bit covered);
+  // The hit is stamped skew bins before the current one.
+  task automatic send_tap(int global_col, int row, bit covered, int skew = 0);
     logic [BinW-1:0] bin;
     @(negedge clk);
-    bin = tb.bin;
+    bin = tb.bin - BinW'(skew);
     forced_tap[global_col/RegionCols] = '{
         valid: 1'b1,
         col: ColW'(global_col % RegionCols),
@@ -1007,12 +1011,15 @@ module tb_mask;
     @(negedge clk);
   endtask
 
+  // A column lasts its dwell, the wait of its last hits (under 128 bins) and the mask writes.
   task automatic wait_census_column(int global_col);
     longint start;
+    longint limit;
     start = cycle;
+    limit = longint'(BinCycles) * (longint'(cfg.census_dwell) + 2 * Horizon);
     while (int'(census_col) == global_col) begin
       @(posedge clk);
-      if (cycle - start > 8 * 64 * 3) $fatal(1, "census: column %0d never finished", global_col);
+      if (cycle - start > limit) $fatal(1, "census: column %0d never finished", global_col);
     end
   endtask
 
@@ -1034,7 +1041,7 @@ module tb_mask;
 
     @(negedge clk);
     cfg.census_enable = 1'b0;
-    cfg.census_dwell = 16'd64;
+    cfg.census_dwell = 16'd200;
     cfg.census_threshold = 8'd3;
     cfg.latency = 7'd30;
     cfg.window = 4'd4;
@@ -1048,16 +1055,22 @@ module tb_mask;
     wait_cycles(2);
     if (census_col != 0) $fatal(1, "census: starts at column %0d", census_col);
 
-    // row 10 gets 4 hits and is masked, row 20 gets 3 and is kept
-    for (int i = 0; i < 4; i++) send_tap(0, 10, 1'b0);
-    for (int i = 0; i < 3; i++) send_tap(0, 20, 1'b0);
-    wait_cycles(8 * 40);
+    // bins 110 old are checked at once: row 10 gets 4 hits and is masked, row 20 gets 3
+    for (int i = 0; i < 4; i++) send_tap(0, 10, 1'b0, 110);
+    for (int i = 0; i < 3; i++) send_tap(0, 20, 1'b0, 110);
+    wait_cycles(8 * 2);
+    if (census_drops != 0) $fatal(1, "census: %0d drops with an empty queue", census_drops);
 
-    // covered bins: 6 hits of row 30 and 2 of row 40 fill the queue and are dropped later,
-    // then 4 more of row 40 and 3 of row 50 are counted at once
+    // covered bins: 6 hits of row 30 and 2 of row 40 fill the queue and are not counted, then
+    // 4 more of row 40 and 3 of row 50 find it full and are dropped unchecked
     for (int i = 0; i < 6; i++) send_tap(0, 30, 1'b1);
     for (int i = 0; i < 6; i++) send_tap(0, 40, 1'b1);
     for (int i = 0; i < 3; i++) send_tap(0, 50, 1'b1);
+
+    // once the queue has drained, bins beyond the horizon are dropped for want of a coverage bit
+    wait_cycles(BinCycles * 112);
+    send_tap(0, 60, 1'b0, Horizon);
+    send_tap(0, 60, 1'b0, 200);
 
     // other columns are ignored
     for (int i = 0; i < 6; i++) send_tap(1, 60, 1'b0);
@@ -1068,7 +1081,6 @@ module tb_mask;
     cfg.census_enable = 1'b0;
     coverage = '0;
     golden[0][10/32][10%32] = 1'b1;
-    golden[0][40/32][40%32] = 1'b1;
     for (int r = 0; r < 2; r++) begin
       for (int a = 0; a < NumCols; a++) begin
         host_read(r, a, data);
@@ -1077,10 +1089,11 @@ module tb_mask;
         end
       end
     end
-    if (census_mask_count != 2) $fatal(1, "census: %0d census_mask pulses", census_mask_count);
+    if (census_mask_count != 1) $fatal(1, "census: %0d census_mask pulses", census_mask_count);
+    if (census_drops != 9) $fatal(1, "census: %0d drops, expected 9", census_drops);
     if (int'(census_log.col) != 0) $fatal(1, "census: log column %0d", census_log.col);
     read_log(logged);
-    expected_rows = '{10, 40};
+    expected_rows = '{10};
     if (logged != expected_rows || census_log_overflow) begin
       $fatal(1, "census: log holds %p, expected %p", logged, expected_rows);
     end
@@ -1092,13 +1105,13 @@ module tb_mask;
     cfg.census_threshold = 8'd0;
     cfg.census_enable = 1'b1;
     for (int i = 0; i < 20; i++) begin
-      send_tap(1, 5 + 12 * i, 1'b0);
+      send_tap(1, 5 + 12 * i, 1'b0, 110);
       golden[0][8+(5+12*i)/32][(5+12*i)%32] = 1'b1;
     end
     wait_census_column(1);
     @(negedge clk);
     cfg.census_enable = 1'b0;
-    if (!census_log_overflow || census_mask_count != 22) begin
+    if (!census_log_overflow || census_mask_count != 21 || census_drops != 0) begin
       $fatal(1, "census: overflow %b after %0d masks", census_log_overflow, census_mask_count);
     end
     read_log(logged);
@@ -1106,7 +1119,7 @@ module tb_mask;
       $fatal(1, "census: overflow log holds %p", logged);
     end
     wait_latches_settle(3000, "census overflow");
-    $display("census: threshold, coverage, full queue and log overflow as specified");
+    $display("census: threshold, coverage, full queue, dead bins and log overflow as specified");
   endtask
 
   // TEST: CENSUS RACE
@@ -1198,6 +1211,305 @@ module tb_mask;
     $display(
         "census race: %0d census writes into a word being scrubbed, %0d within 3 cycles of the read, none lost",
         runs, close_calls);
+  endtask
+
+  // ACCEPT MODEL
+  // Stands in for the coverage map of plt_match. At the tick of a planned accept bin the W bins
+  // ending L bins back are set, and the slot of every new bin is cleared. Bins are counted from
+  // the start of the run, so the model still knows which window holds a hit after the map has
+  // wrapped. Updates land on the falling edge, half a cycle ahead of the map they stand for.
+  bit accept_model_on;
+  bit accept_plan[longint];
+  longint model_latency;
+  longint model_window;
+
+  function automatic longint now_bin();
+    return cycle / longint'(BinCycles);
+  endfunction
+
+  function automatic bit model_covered(longint bin);
+    for (longint k = 0; k < model_window; k++) begin
+      if (accept_plan.exists(bin + model_latency + k)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    if (accept_model_on && tb.tick) begin
+      longint bin;
+      bin = now_bin();
+      coverage[SlotW'(bin)] = 1'b0;
+      if (accept_plan.exists(bin)) begin
+        for (longint k = 0; k < model_window; k++) begin
+          coverage[SlotW'(bin-model_latency-k)] = 1'b1;
+        end
+      end
+    end
+  end
+
+  task automatic start_accept_model(longint latency, longint window);
+    accept_plan.delete();
+    model_latency = latency;
+    model_window = window;
+    coverage = '0;
+    accept_model_on = 1'b1;
+  endtask
+
+  // The stamp is the bin counted from the start, so a tick before the drive cannot shift it.
+  task automatic send_tap_at(int global_col, int row, longint bin);
+    @(negedge clk);
+    forced_tap[global_col/RegionCols] = '{
+        valid: 1'b1,
+        col: ColW'(global_col % RegionCols),
+        row: RowW'(row),
+        bin: BinW'(bin)
+    };
+    @(negedge clk);
+  endtask
+
+  // Checks the watched column against the rows the model expects masked, in the golden mask,
+  // the log and the census_mask pulses.
+  task automatic check_census_column(string what, int global_col, int expected_rows[$]);
+    logic [MaskDataW-1:0] data;
+    logic [MaskDataW-1:0] expected;
+    int logged[$];
+    int region;
+    int col;
+    region = global_col / RegionCols;
+    col = global_col % RegionCols;
+    for (int w = 0; w < NumRows / MaskDataW; w++) begin
+      expected = '0;
+      foreach (expected_rows[i]) begin
+        if (expected_rows[i] / MaskDataW == w) expected[expected_rows[i]%MaskDataW] = 1'b1;
+      end
+      host_read(region, col * 8 + w, data);
+      if (data !== expected) begin
+        $fatal(1, "%s: column %0d word %0d is %h, expected %h", what, global_col, w, data,
+               expected);
+      end
+      golden[region][col*8+w] = expected;
+    end
+    read_log(logged);
+    if (logged != expected_rows || census_mask_count != expected_rows.size()) begin
+      $fatal(1, "%s: log holds %p after %0d census_mask pulses, expected %p", what, logged,
+             census_mask_count, expected_rows);
+    end
+  endtask
+
+  // TEST: CENSUS SKEW
+  // L = 100 and W = 8, so a bin is checked 109 bins after it. Each young hit is followed by one
+  // up to the late limit (50 bins) older, which waits behind it in arrival order, and now and
+  // then by one that is checkable at once or beyond the horizon. Every row gets exactly
+  // Threshold or Threshold + 1 hits outside every window, so one hit judged by another bin's
+  // coverage bit flips the row's decision. The queue is kept below full.
+  task automatic test_census_skew();
+    localparam int Threshold = 2;
+    localparam longint Dwell = 2400;
+    localparam int NumSkewRows = 24;
+    localparam int LateLimit = 50;
+    int global_col;
+    int rows[$];
+    int target[int];
+    int uncovered_sent[int];
+    int expected_rows[$];
+    longint in_flight[$];
+    longint start;
+    int unsigned sent;
+    int unsigned covered_sent;
+    int unsigned behind_young;
+    int unsigned expected_drops;
+
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    cfg.census_dwell = 16'(Dwell);
+    cfg.census_threshold = 8'(Threshold);
+    cfg.latency = 7'd100;
+    cfg.window = 4'd8;
+    cfg.late_limit = 7'(LateLimit);
+    reset_dut();
+    wait_init();
+    wait_latches_settle(3000, "census skew setup");
+    clear_counts();
+
+    // accepts every 8 to 40 bins, from the dwell start to past its last check
+    start_accept_model(100, 8);
+    start = now_bin();
+    for (longint b = start + 2; b < start + Dwell + 256; b += longint'($urandom_range(8, 40))) begin
+      accept_plan[b] = 1'b1;
+    end
+
+    while (rows.size() < NumSkewRows) begin
+      int row;
+      row = $urandom_range(NumRows - 1);
+      if (!target.exists(row)) begin
+        target[row] = Threshold + int'(rows.size() < NumSkewRows / 2);
+        rows.push_back(row);
+        uncovered_sent[row] = 0;
+      end
+    end
+
+    @(negedge clk);
+    cfg.census_enable = 1'b1;
+    wait_cycles(2);
+    global_col = int'(census_col);
+    sent = 0;
+    covered_sent = 0;
+    behind_young = 0;
+    expected_drops = 0;
+
+    while (now_bin() < start + Dwell - 16) begin
+      longint stamps[$];
+      int extra;
+
+      // an entry is gone once its bin is 109 old and checked, and up to 3 hits follow
+      while (in_flight.size() > 0 && in_flight[0] + 111 <= now_bin()) void'(in_flight.pop_front());
+      if (in_flight.size() > 5) begin
+        wait_cycles(BinCycles);
+        continue;
+      end
+
+      // young hit, then an old one inside or outside a window at random
+      stamps.push_back(now_bin() - longint'($urandom_range(3)));
+      begin
+        bit want_covered;
+        int skew;
+        want_covered = 1'($urandom);
+        skew = $urandom_range(10, LateLimit);
+        for (int tries = 0; tries < LateLimit; tries++) begin
+          if (model_covered(now_bin() - longint'(skew)) == want_covered) break;
+          skew = (skew == LateLimit) ? 10 : skew + 1;
+        end
+        stamps.push_back(now_bin() - longint'(skew));
+      end
+
+      // now and then a hit checkable at once, or one beyond the horizon
+      extra = $urandom_range(7);
+      if (extra == 0) stamps.push_back(now_bin() - longint'($urandom_range(110, 120)));
+      if (extra == 1) stamps.push_back(now_bin() - longint'($urandom_range(Horizon + 2, 250)));
+
+      foreach (stamps[i]) begin
+        int row;
+        int open_rows[$];
+        bit beyond;
+        bit covered;
+        beyond  = (now_bin() - stamps[i] > longint'(Horizon));
+        covered = model_covered(stamps[i]);
+        if (beyond || covered) begin
+          row = rows[$urandom_range(rows.size()-1)];
+        end else begin
+          open_rows = rows.find(r) with (uncovered_sent[r] < target[r]);
+          if (open_rows.size() == 0) continue;
+          row = open_rows[$urandom_range(open_rows.size()-1)];
+          uncovered_sent[row]++;
+        end
+        send_tap_at(global_col, row, stamps[i]);
+        sent++;
+        if (beyond) begin
+          expected_drops++;
+        end else begin
+          if (covered) covered_sent++;
+          if (in_flight.size() > 0 && stamps[i] < in_flight[$]) behind_young++;
+          in_flight.push_back(stamps[i]);
+          in_flight.sort();
+        end
+      end
+      wait_cycles(BinCycles * $urandom_range(2, 12));
+    end
+
+    foreach (rows[i]) begin
+      if (uncovered_sent[rows[i]] != target[rows[i]]) begin
+        $fatal(1, "census skew: row %0d got %0d of its %0d uncovered hits", rows[i],
+               uncovered_sent[rows[i]], target[rows[i]]);
+      end
+      if (target[rows[i]] > Threshold) expected_rows.push_back(rows[i]);
+    end
+    expected_rows.sort();
+
+    wait_census_column(global_col);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    accept_model_on = 1'b0;
+    coverage = '0;
+    if (census_drops != CensusDropW'(expected_drops)) begin
+      $fatal(1, "census skew: %0d drops, expected %0d", census_drops, expected_drops);
+    end
+    check_census_column("census skew", global_col, expected_rows);
+    wait_latches_settle(3000, "census skew");
+    $display(
+        "census skew: %0d hits (%0d in windows, %0d queued behind a younger hit), %0d of %0d rows masked, %0d dropped beyond the horizon",
+        sent, covered_sent, behind_young, expected_rows.size(), rows.size(), expected_drops);
+  endtask
+
+  // TEST: CENSUS CLUSTER
+  // A 40-hit cluster of one bin in the watched column, read out at one hit per two cycles,
+  // inside an accept window. The queue takes 8 of its hits and the other 32 find it full. With
+  // a threshold of 0 no cluster pixel may be masked. A row with two hits outside every window
+  // afterwards must still be masked.
+  task automatic test_census_cluster();
+    localparam int ClusterHits = 40;
+    localparam int HitDepth = 8;
+    int global_col;
+    int noisy_row;
+    int cluster_rows[$];
+    bit taken[int];
+    int expected_rows[$];
+    longint cluster_bin;
+
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    cfg.census_dwell = 16'd400;
+    cfg.census_threshold = 8'd0;
+    cfg.latency = 7'd100;
+    cfg.window = 4'd8;
+    reset_dut();
+    wait_init();
+    wait_latches_settle(3000, "census cluster setup");
+    clear_counts();
+
+    // one accept whose window holds the cluster bin
+    start_accept_model(100, 8);
+    cluster_bin = now_bin() + 20;
+    accept_plan[cluster_bin+103] = 1'b1;
+
+    noisy_row = $urandom_range(NumRows - 1);
+    taken[noisy_row] = 1'b1;
+    while (cluster_rows.size() < ClusterHits) begin
+      int row;
+      row = $urandom_range(NumRows - 1);
+      if (!taken.exists(row)) begin
+        taken[row] = 1'b1;
+        cluster_rows.push_back(row);
+      end
+    end
+
+    @(negedge clk);
+    cfg.census_enable = 1'b1;
+    wait_cycles(2);
+    global_col = int'(census_col);
+
+    while (now_bin() < cluster_bin) @(posedge clk);
+    foreach (cluster_rows[i]) send_tap_at(global_col, cluster_rows[i], cluster_bin);
+    if (!model_covered(cluster_bin)) $fatal(1, "census cluster: bin outside the window");
+
+    while (now_bin() < cluster_bin + longint'(Horizon)) @(posedge clk);
+    for (int i = 0; i < 2; i++) begin
+      if (model_covered(now_bin())) $fatal(1, "census cluster: noisy hit inside a window");
+      send_tap_at(global_col, noisy_row, now_bin());
+    end
+
+    wait_census_column(global_col);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    accept_model_on = 1'b0;
+    coverage = '0;
+    if (census_drops != CensusDropW'(ClusterHits - HitDepth)) begin
+      $fatal(1, "census cluster: %0d drops, expected %0d", census_drops, ClusterHits - HitDepth);
+    end
+    expected_rows = '{noisy_row};
+    check_census_column("census cluster", global_col, expected_rows);
+    wait_latches_settle(3000, "census cluster");
+    $display("census cluster: %0d cluster hits in a window, %0d dropped unchecked, none masked",
+             ClusterHits, census_drops);
   endtask
 
   // TEST: RESET IN TRAFFIC
@@ -1423,6 +1735,7 @@ module tb_mask;
     tap = '0;
     lookup_load = 1'b0;
     noise_on = 1'b0;
+    accept_model_on = 1'b0;
     lookups_checked = 0;
     leaks_seen = 0;
     repairs = 0;
@@ -1436,18 +1749,24 @@ module tb_mask;
       shadow[r] = '0;
     end
 
-    test_init();
-    test_lookup_ecc();
-    test_double();
-    test_scrub_race();
-    test_leak();
-    random_golden();
-    test_reload_pressure();
-    test_target4();
-    test_census_rules();
-    test_census_race();
-    test_reset();
-    test_target3();
+    if ($test$plusargs("target3_only")) begin
+      test_target3();
+    end else begin
+      test_init();
+      test_lookup_ecc();
+      test_double();
+      test_scrub_race();
+      test_leak();
+      random_golden();
+      test_reload_pressure();
+      test_target4();
+      test_census_rules();
+      test_census_skew();
+      test_census_cluster();
+      test_census_race();
+      test_reset();
+      test_target3();
+    end
 
     $display("PASS tb_mask");
     $finish;
