@@ -97,6 +97,7 @@ module tb_mask;
 
   // CLOCK, TIME BASE AND WATCHDOG
   longint cycle;
+  bit quarantine;  // no bin is live, as after a sync
 
   initial begin
     clk = 1'b0;
@@ -117,8 +118,8 @@ module tb_mask;
     tb.tick = (cycle[2:0] == 3'd0);
     tb.word_tick = (cycle % longint'(WordCycles)) == 0;
     tb.sync = 1'b0;
-    tb.live_any = 1'b1;
-    tb.live_max = 8'd127;
+    tb.live_any = !quarantine;
+    tb.live_max = quarantine ? 8'd0 : 8'd127;
   end
 
   // GOLDEN MASK MODEL
@@ -1512,6 +1513,54 @@ module tb_mask;
              ClusterHits, census_drops);
   endtask
 
+  // TEST: CENSUS SYNC
+  // Five hits wait in the queue when the time base starts a quarantine, as it does after a sync.
+  // Their bins are no longer live, so all five are dropped uncounted with a threshold of 0. A row
+  // hit twice after the quarantine must still be masked.
+  task automatic test_census_sync();
+    localparam int Waiting = 5;
+    int global_col;
+    int noisy_row;
+    int expected_rows[$];
+
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    cfg.census_dwell = 16'd300;
+    cfg.census_threshold = 8'd0;
+    reset_dut();
+    wait_init();
+    wait_latches_settle(3000, "census sync setup");
+    clear_counts();
+    coverage = '0;
+
+    @(negedge clk);
+    cfg.census_enable = 1'b1;
+    wait_cycles(2);
+    global_col = int'(census_col);
+    noisy_row  = $urandom_range(NumRows - 1);
+    for (int i = 0; i < Waiting; i++) send_tap(global_col, (noisy_row + 1 + 7 * i) % NumRows, 1'b0);
+
+    wait_cycles(BinCycles * 10);
+    if (census_drops != 0) $fatal(1, "census sync: %0d drops before the quarantine", census_drops);
+    @(negedge clk);
+    quarantine = 1'b1;
+    wait_cycles(BinCycles * 30);
+    @(negedge clk);
+    quarantine = 1'b0;
+    if (census_drops != CensusDropW'(Waiting)) begin
+      $fatal(1, "census sync: %0d drops, expected %0d", census_drops, Waiting);
+    end
+
+    for (int i = 0; i < 2; i++) send_tap(global_col, noisy_row, 1'b0);
+    wait_census_column(global_col);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    expected_rows = '{noisy_row};
+    check_census_column("census sync", global_col, expected_rows);
+    wait_latches_settle(3000, "census sync");
+    $display("census sync: %0d waiting hits dropped when their bins stopped being live", Waiting);
+  endtask
+
   // TEST: RESET IN TRAFFIC
   // Reset lands one cycle after a host write is requested, with lookups, sweeps and reloads
   // running. The request stays valid into the first cycle after reset, and must be served
@@ -1706,8 +1755,8 @@ module tb_mask;
     $display(
         "target 3: dwell %0d bins, threshold %0d, %0d columns per sweep, %0d sweeps in %0d cycles",
         CensusDwell, CensusThreshold, CensusSweepColumns, CensusSweeps, cycle - start);
-    $display("target 3: %0d noisy and %0d quiet hits, %0d leaks reloaded", noisy_hits, quiet_hits,
-             leaks_seen);
+    $display("target 3: %0d noisy and %0d quiet hits, %0d leaks reloaded, %0d census drops",
+             noisy_hits, quiet_hits, leaks_seen, census_drops);
     $display(
         "target 3: noisy pixels masked %0d of %0d in the visited columns (%0.2f%%), quiet pixels masked %0d of %0d",
         noisy_masked, noisy_total, 100.0 * real'(noisy_masked) / real'(noisy_total), quiet_masked,
@@ -1736,6 +1785,7 @@ module tb_mask;
     lookup_load = 1'b0;
     noise_on = 1'b0;
     accept_model_on = 1'b0;
+    quarantine = 1'b0;
     lookups_checked = 0;
     leaks_seen = 0;
     repairs = 0;
@@ -1763,6 +1813,7 @@ module tb_mask;
       test_census_rules();
       test_census_skew();
       test_census_cluster();
+      test_census_sync();
       test_census_race();
       test_reset();
       test_target3();
