@@ -74,8 +74,8 @@ $(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/top/sim $(PYTHON)
 test: unit top
 
 # TARGET 3 OVER THE WHOLE MATRIX
-# The census test of the mask unit with every column visited, which takes minutes, so it runs
-# outside CI. make unit-mask keeps the 64-column run.
+# The census test of the mask unit with every column visited. It simulates for about four minutes,
+# so it runs outside CI, and make unit-mask keeps the 64-column run.
 .PHONY: target3-full
 
 target3-full:
