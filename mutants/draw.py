@@ -6,6 +6,7 @@ text and drops a row whose line is gone, logging it in mutants/removed.csv. --re
 on lines not yet in the table, until the table holds 30 again.
 """
 import csv
+import difflib
 import random
 import re
 import subprocess
@@ -138,18 +139,30 @@ def write_rows(path, rows, fields):
 
 
 def relocate(root, table):
+    # Line numbers in the table are those of the commit that last wrote it. Each row follows its line
+    # through the diff from that commit to the working tree, so a repeated text is never confused with
+    # another copy of it.
+    base = subprocess.run(["git", "log", "-1", "--format=%H", "--", "mutants/table.csv"], cwd=root,
+                          capture_output=True, text=True, check=True).stdout.strip()
     rows = read_rows(table)
     kept = []
     removed_path = root / "mutants" / "removed.csv"
     removed = read_rows(removed_path) if removed_path.exists() else []
     for row in rows:
-        lines = (root / "rtl" / row["file"]).read_text().splitlines()
-        found = [n for n, text in enumerate(lines, start=1) if text.strip() == row["old"]]
-        if not found:
+        before = subprocess.run(["git", "show", f"{base}:rtl/{row['file']}"], cwd=root,
+                                capture_output=True, text=True, check=True).stdout.splitlines()
+        after = (root / "rtl" / row["file"]).read_text().splitlines()
+        index = int(row["line"]) - 1
+        moved = None
+        matcher = difflib.SequenceMatcher(None, before, after, autojunk=False)
+        for tag, i1, i2, j1, _ in matcher.get_opcodes():
+            if tag == "equal" and i1 <= index < i2:
+                moved = j1 + index - i1
+        if moved is None or after[moved].strip() != row["old"]:
             removed.append({"id": row["id"], "reason": f"line {row['line']} of {row['file']} is gone"})
             print(f"{row['id']} removed, its line is gone")
             continue
-        row["line"] = str(min(found, key=lambda n: abs(n - int(row["line"]))))
+        row["line"] = str(moved + 1)
         kept.append(row)
     write_rows(table, kept, list(rows[0].keys()))
     if removed:
