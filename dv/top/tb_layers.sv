@@ -20,10 +20,25 @@ module tb_layers
   longint fall_at[NumLayers];
   longint pulses;
 
+  // coincidence finder
+  bit finder_on;
+  int finder_stretch = 8;
+  int finder_needed = 3;
+  logic [NumLayers-1:0] finder_enable = '1;
+  logic [NumLayers-1:0] line_last;
+  longint sampled_rise[NumLayers];
+  bit run_last;
+  longint claimed[$];  // completing edges promised by particle()
+  longint found;
+  longint unclaimed;
+
   initial begin
     rng = new(3);
     layer_or_o = '0;
-    for (int l = 0; l < NumLayers; l++) cable_delay[l] = l % 4;
+    for (int l = 0; l < NumLayers; l++) begin
+      cable_delay[l]  = l % 4;
+      sampled_rise[l] = -1000;
+    end
   end
 
   function automatic void seed(longint value);
@@ -38,6 +53,21 @@ module tb_layers
 
   function automatic void set_noise(real pulses_per_second);
     noise_rate = pulses_per_second / CyclesPerSecond;
+  endfunction
+
+  // Checks that every coincidence the lines make is one that particle() promised, for stimulus that
+  // relies on knowing the completing edge. It ignores dead time and busy, which only veto.
+  function automatic void set_finder(int stretch, int needed, logic [NumLayers-1:0] enable);
+    finder_on = 1'b1;
+    finder_stretch = stretch;
+    finder_needed = needed;
+    finder_enable = enable;
+    claimed.delete();
+  endfunction
+
+  function automatic void stop_finder();
+    finder_on = 1'b0;
+    claimed.delete();
   endfunction
 
   // A particle that crosses count layers from first, seen after each line's cable delay and a jitter.
@@ -55,10 +85,16 @@ module tb_layers
       for (int m = l + 1; m < l + needed; m++) if (rise[m] > last) last = rise[m];
       if (completing < 0 || last < completing) completing = last;
     end
+    if (finder_on) claimed.push_back(completing);
     return completing;
   endfunction
 
+  // The value set here is first sampled by the chip at the end of the model cycle numbered cycle.
   always @(posedge clk_i) begin
+    logic [NumLayers-1:0] line;
+    logic [NumLayers-1:0] stretched;
+    bit run;
+    run = 1'b0;
     cycle++;
     for (int l = 0; l < NumLayers; l++) begin
       if (noise_rate > 0.0 && rng.chance(noise_rate)) rise_at[l].push_back(cycle + 1);
@@ -67,8 +103,38 @@ module tb_layers
         if (fall_at[l] <= cycle) pulses++;
         fall_at[l] = cycle + rng.range(width_low, width_high);
       end
-      layer_or_o[l] <= cycle < fall_at[l];
+      line[l] = cycle < fall_at[l];
+      layer_or_o[l] <= line[l];
     end
+
+    // COINCIDENCE FINDER
+    for (int l = 0; l < NumLayers; l++) begin
+      if (line[l] && !line_last[l]) sampled_rise[l] = cycle;
+      stretched[l] = finder_enable[l] && cycle - sampled_rise[l] < finder_stretch;
+    end
+    for (int l = 0; l + finder_needed <= NumLayers; l++) begin
+      bit all;
+      all = 1'b1;
+      for (int m = l; m < l + finder_needed; m++) all &= stretched[m];
+      run |= all;
+    end
+    if (finder_on) begin
+      while (claimed.size() > 0 && claimed[0] < cycle) begin
+        fail("layers", cycle, $sformatf("no coincidence in cycle %0d as planned", claimed[0]));
+        void'(claimed.pop_front());
+      end
+      if (run && !run_last) begin
+        found++;
+        if (claimed.size() > 0 && claimed[0] == cycle) begin
+          void'(claimed.pop_front());
+        end else begin
+          unclaimed++;
+          fail("layers", cycle, "coincidence that no particle planned");
+        end
+      end
+    end
+    run_last  = run;
+    line_last = line;
   end
 
 endmodule

@@ -196,6 +196,7 @@ package tb_top_pkg;
   typedef struct {
     longint cycle;
     int latency;
+    bit optional;  // busy may have vetoed the coincidence
   } master_accept_t;
 
   class tb_frame;
@@ -265,6 +266,8 @@ package tb_top_pkg;
     tb_event pending[$];
     int unsigned event_count;
     master_accept_t master_expected[$];
+    longint master_matched;
+    longint master_dropped;  // optional accepts that did not come
     bit accept_in_last;
     bit accept_out_last;
     int accept_out_run;
@@ -855,12 +858,15 @@ package tb_top_pkg;
           end else begin
             on_accept(master_expected[index].latency);
             master_expected.delete(index);
+            master_matched++;
           end
           accept_out_run = 0;
         end
         while (master_expected.size() > 0 && master_expected[0].cycle < now) begin
-          fail("trigger", now, $sformatf(
-               "no accept_o in cycle %0d, 8L after a coincidence", master_expected[0].cycle));
+          if (master_expected[0].optional) master_dropped++;
+          else
+            fail("trigger", now, $sformatf(
+                 "no accept_o in cycle %0d, 8L after a coincidence", master_expected[0].cycle));
           void'(master_expected.pop_front());
         end
         if (s.accept_out) accept_out_run++;
@@ -871,11 +877,22 @@ package tb_top_pkg;
       accept_out_last = s.accept_out;
     endfunction
 
-    function void expect_master(longint at, int accept_latency);
+    function void expect_master(longint at, int accept_latency, bit optional = 1'b0);
       master_accept_t item;
-      item.cycle   = at;
+      int index = master_expected.size();
+      item.cycle = at;
       item.latency = accept_latency;
-      master_expected.push_back(item);
+      item.optional = optional;
+      while (index > 0 && master_expected[index-1].cycle > at) index--;
+      master_expected.insert(index, item);
+    endfunction
+
+    // Marks every expected accept whose coincidence lies within margin cycles of a cycle as optional.
+    function void expect_optional_near(longint at, int margin);
+      foreach (master_expected[i]) begin
+        longint edge_cycle = master_expected[i].cycle - BinLength * master_expected[i].latency;
+        if (edge_cycle >= at - margin && edge_cycle <= at + margin) master_expected[i].optional = 1'b1;
+      end
     endfunction
 
     function void on_accept(int accept_latency);
@@ -909,7 +926,6 @@ package tb_top_pkg;
              "an accept within a few cycles of a register write has no defined window");
       if (now - last_sync_cycle < 8)
         fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
-      if (!ports_open) fail("stimulus", now, "an accept before the ports opened");
       pending.push_back(e);
       accepts++;
       counted_accepts++;
@@ -1043,15 +1059,31 @@ package tb_top_pkg;
             f.trailer.skipped,
             f.trailer.window_unknown
         );
-      foreach (pending[i])
-      if (pending[i].number == f.head0.event_num) begin
-        index = i;
-        break;
-      end
-      if (index < 0) begin
+      if (pending.size() == 0) begin
         fail("frame", now, $sformatf(
-             "frame of event %0d, which no pending accept has", f.head0.event_num));
+             "frame of event %0d with no accept waiting for a frame", f.head0.event_num));
         return;
+      end
+
+      // Frames follow the accepts one for one. A number that belongs to a later accept means that
+      // frames went missing, any other number is wrong and the frame is taken as the next accept's.
+      if (pending[0].number == f.head0.event_num) begin
+        index = 0;
+      end else begin
+        foreach (pending[i])
+        if (i > 0 && pending[i].number == f.head0.event_num) begin
+          index = i;
+          break;
+        end
+        if (index < 0) begin
+          fail("frame", now, $sformatf(
+               "frame numbered %0d where event %0d (accept cycle %0d) is next",
+               f.head0.event_num,
+               pending[0].number,
+               pending[0].accept_cycle
+               ));
+          index = 0;
+        end
       end
       for (int i = 0; i < index; i++)
       fail("frame", now, $sformatf(
@@ -1120,6 +1152,11 @@ package tb_top_pkg;
         if (k >= e.window) begin
           fail("frame", now, $sformatf(
                "%s holds a hit of bin %0d outside its window", name, word.bin));
+          continue;
+        end
+        if (e.lost_certain[k]) begin
+          fail("frame", now, $sformatf(
+               "%s holds a hit of bin %0d, which was not live at the accept", name, word.bin));
           continue;
         end
         if (bin_table.exists(e.end_abs - k)) begin

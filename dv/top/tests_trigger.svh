@@ -1,7 +1,620 @@
   // TRIGGER TESTS
+
+  localparam int BusyMargin = 8;  // cycles around a busy cycle in which a coincidence may be vetoed
+  localparam int SyncMargin = 12;  // cycles kept between an accept and a sync
+
+  typedef struct {
+    longint at;  // earliest layer edge
+    int first;  // first layer, or -1 for a random one
+    int count;
+    bit vetoed;  // the test knows that the chip must veto it
+  } planned_coincidence_t;
+
+  // COINCIDENCE LAUNCHER
+  planned_coincidence_t coinc_plan[$];
+  int coinc_needed = 3;
+  int coinc_spacing = 64;  // cycles between the first edges of two particles
+  longint coinc_last = -100000;
+  longint coinc_taken;
+  longint coinc_vetoed;
+  longint coinc_optional;
+  longint coinc_cut;  // in flight at a reset
+  longint coinc_edges[$];  // completing edges of the coincidences taken
+  longint busy_last_high = -100000;
+  longint dropped_seen;
+
+  // Burst driver for accept_i, independent of the accept scheduler of the testbench
+  longint burst_starts[$];
+  int burst_size = 4;
+  int burst_period = 4;  // the minimum that the pulse rules of accept_i allow
+  int burst_left;
+  int burst_step;
+  longint burst_accepts;
+
+  function automatic void plan_coincidence(longint at, bit vetoed = 1'b0, int first = -1,
+                                           int count = 4);
+    planned_coincidence_t item;
+    int index = coinc_plan.size();
+    item.at = at;
+    item.first = first;
+    item.count = count;
+    item.vetoed = vetoed;
+    while (index > 0 && coinc_plan[index-1].at > at) index--;
+    coinc_plan.insert(index, item);
+  endfunction
+
+  // Busy seen within BusyMargin cycles of a coincidence leaves its outcome open. An accept that does
+  // not come is then a veto that CNT_VETO must show.
+  function automatic longint launch(planned_coincidence_t item);
+    longint at = item.at;
+    longint edge_cycle;
+    int first = item.first >= 0 ? item.first : rng.range(0, NumLayers - item.count);
+    if (at < current() + 1) at = current() + 1;
+    if (at < coinc_last + coinc_spacing) at = coinc_last + coinc_spacing;
+    coinc_last = at;
+    edge_cycle = u_layers.particle(first, item.count, at, coinc_needed);
+    if (item.vetoed) begin
+      coinc_vetoed++;
+      expected_vetoes++;
+    end else begin
+      bit near_busy = busy || ext_busy || current() - busy_last_high <= BusyMargin;
+      coinc_taken++;
+      coinc_optional += near_busy;
+      coinc_edges.push_back(edge_cycle);
+      model.expect_master(edge_cycle + BinCycles * model.latency, model.latency, near_busy);
+    end
+    return edge_cycle;
+  endfunction
+
+  always @(negedge clk) begin
+    if (model != null && rst_n)
+      while (coinc_plan.size() > 0 && coinc_plan[0].at <= current() + 1)
+      void'(launch(coinc_plan.pop_front()));
+  end
+
+  always @(posedge clk) begin
+    if (model != null && model.master && (busy || ext_busy)) begin
+      busy_last_high = model.now;
+      model.expect_optional_near(model.now, BusyMargin);
+    end
+    if (model != null && model.master_dropped != dropped_seen) begin
+      if (expected_vetoes >= 0) expected_vetoes += int'(model.master_dropped - dropped_seen);
+      dropped_seen = model.master_dropped;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (burst_left > 0) begin
+      if (burst_step == 0) accept_in = 1'b1;
+      if (burst_step == 2) accept_in = 1'b0;
+      burst_step++;
+      if (burst_step == burst_period) begin
+        burst_step = 0;
+        burst_left--;
+      end
+    end else if (model != null && burst_starts.size() > 0 && burst_starts[0] <= current()) begin
+      void'(burst_starts.pop_front());
+      burst_left = burst_size;
+      burst_step = 1;
+      burst_accepts += burst_size;
+      accept_in = 1'b1;
+    end
+  end
+
+  // HELPERS
+  function automatic void plan_burst(longint at);
+    int index = burst_starts.size();
+    while (index > 0 && burst_starts[index-1] > at) index--;
+    burst_starts.insert(index, at);
+  endfunction
+
+  task automatic enter_mode(bit master);
+    ctrl_reg_t ctrl = CtrlReset;
+    ctrl.mode = master;
+    apb_write(CtrlAddr, ctrl);
+  endtask
+
+  // Master mode from slave mode takes effect at once.
+  task automatic enter_master();
+    enter_mode(1'b1);
+    model.master = 1'b1;
+    cycles(16);
+  endtask
+
+  task automatic wait_triggers_done();
+    while (coinc_plan.size() > 0 || burst_starts.size() > 0 || burst_left > 0) @(negedge clk);
+  endtask
+
+  task automatic pulse_accept_in();
+    accept_in = 1'b1;
+    cycles(2);
+    accept_in = 1'b0;
+    cycles(2);
+  endtask
+
+  function automatic longint last_planned_accept();
+    longint last = -1;
+    foreach (model.master_expected[i])
+    if (model.master_expected[i].cycle > last) last = model.master_expected[i].cycle;
+    return last;
+  endfunction
+
+  task automatic report_master();
+    $display("  coincidences: %0d taken (%0d near busy), %0d known vetoed; accept_o at 8L: %0d, %0d vetoed by busy; finder %0d found, %0d unplanned",
+             coinc_taken, coinc_optional, coinc_vetoed, model.master_matched,
+             model.master_dropped, u_layers.found, u_layers.unclaimed);
+    if (model.master_matched + model.master_dropped + coinc_cut != coinc_taken)
+      fail("test", model.now, $sformatf(
+           "%0d coincidences taken but %0d accepts seen, %0d vetoed and %0d cut by reset",
+           coinc_taken,
+           model.master_matched,
+           model.master_dropped,
+           coinc_cut
+           ));
+  endtask
+
+  function automatic void report_ratio(string label);
+    real bin_count = model.window_bins == 0 ? 1.0 : real'(model.window_bins);
+    $display("  %s: in-window hits %0d, in frames %0d (%.4f%%), truncated bins %0d of %0d (%.3f%%), late bins %0d",
+             label, model.in_window, model.in_window_present, 100.0 * model.target_fraction(),
+             model.truncated_bins, model.window_bins, 100.0 * real'(model.truncated_bins) / bin_count,
+             model.late_bins);
+  endfunction
+
+  // TRAFFIC IN MASTER MODE
+  // Poisson particles and clusters. A share of the particles completes its coincidence in a bin
+  // whose window holds a cluster.
+  task automatic master_traffic(longint length, real trigger_rate, real cluster_rate,
+                                int cluster_size, real correlated);
+    longint stop = current() + length;
+    real trigger_per_cycle = trigger_rate / CyclesPerSecond;
+    real cluster_per_cycle = cluster_rate / CyclesPerSecond;
+    while (current() < stop) begin
+      @(negedge clk);
+      if (rng.chance(trigger_per_cycle * (1.0 - correlated))) plan_coincidence(current() + 1);
+      if (rng.chance(cluster_per_cycle)) begin
+        longint cluster_abs;
+        int cluster_phase;
+        model.predict(current() + 1, cluster_abs, cluster_phase);
+        u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
+        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0)))
+          plan_coincidence(model.cycle_of(
+                           cluster_abs + (rng.chance(0.5) ? model.window - 1 : rng.below(
+                               model.window)), rng.below(3)));
+      end
+    end
+  endtask
+
+  // Target 1 with the accepts from the coincidence logic.
+  task automatic test_target1_master(int latency, int window, longint length);
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    for (int i = 0; i < 8; i++)
+      u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
+    u_serdes.set_ready(90, 8);
+    u_layers.set_shape(4, 12, 2);
+    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+    wait_open();
+    set_trigger(latency, window, model.late_limit);
+    enter_master();
+    expected_vetoes = 0;
+    wait_live();
+    master_traffic(length, 2.0e4, 5.0e3, 300, 0.25);
+    wait_triggers_done();
+    drain();
+    report_master();
+    report_ratio("target 1");
+    if (u_matrix.readout_slow != 0)
+      fail("stimulus", model.now, $sformatf(
+           "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));
+    if (model.master_matched < 10)
+      fail("test", model.now, $sformatf("only %0d accepts", model.master_matched));
+    if (model.target_fraction() < 0.999)
+      fail("target", model.now, $sformatf(
+           "%.4f%% of in-window hits in frames, target 99.9%%", 100.0 * model.target_fraction()));
+  endtask
+
+  // QUEUE FULL
+  // 40 accepts 4 cycles apart with the link stopped: 16 queue entries, 16 skip records and 8 frames
+  // with the window unknown, in each round.
+  task automatic test_queue_full_slave();
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    set_trigger(100, 8, 50);
+    expected_vetoes = 0;
+    wait_live();
+    for (int round = 0; round < 2; round++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      until_bin(cluster_abs + model.latency + 2);
+      while (model.pending.size() != 0) @(negedge clk);
+      u_serdes.stall(1_000_000);
+      plan_burst(current());
+      burst_size = 40;
+      wait_triggers_done();
+      cycles(4000);
+      u_serdes.stall(0);
+      until_bin(model.abs_bin + Horizon);
+    end
+    drain();
+    $display("  queue full: %0d accepts in bursts, %0d skipped frames, %0d with the window unknown",
+             burst_accepts, model.skipped_frames, model.unknown_frames);
+    if (model.skipped_frames != 48 || model.unknown_frames != 16)
+      fail("test", model.now, $sformatf(
+           "%0d skipped frames and %0d with the window unknown, 48 and 16 expected",
+           model.skipped_frames,
+           model.unknown_frames
+           ));
+  endtask
+
+  // Coincidences 9 cycles apart, one above the minimum dead time, all in flight before the first
+  // accept leaves, fill the queue while busy vetoes the new ones.
+  task automatic test_queue_full_master();
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    u_layers.set_shape(2, 2, 0);
+    wait_open();
+    set_trigger(100, 8, 50);
+    set_coinc(6, 3, 8);
+    u_layers.set_finder(6, 3, '1);
+    enter_master();
+    expected_vetoes = 0;
+    wait_live();
+    for (int round = 0; round < 2; round++) begin
+      longint cluster_abs = model.abs_bin;
+      longint edge_cycle;
+      longint start;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      until_bin(cluster_abs + 2);
+      u_serdes.stall(1_000_000);
+
+      // Layers 4i and 4i+1 start runs whose cable delays are 0 to 2 or 1 to 3, so every run completes
+      // exactly 2 cycles after its first edge.
+      coinc_spacing = 9;
+      start = current() + 4;
+      for (int i = 0; i < 40; i++)
+        plan_coincidence(start + 9 * i, 1'b0, 4 * rng.below(NumLayers / 4) + rng.below(2), 3);
+      wait_triggers_done();
+
+      // vetoed while busy is high
+      while (!busy) @(negedge clk);
+      cycles(40);
+      coinc_spacing = 64;
+      for (int i = 0; i < 3; i++) begin
+        if (!busy) fail("stimulus", model.now, "busy_o fell before a coincidence meant to be vetoed");
+        edge_cycle = launch(planned_coincidence_t'{current() + 2, 4 * rng.below(NumLayers / 4), 3, 1'b1});
+        until_cycle(edge_cycle + BusyMargin);
+        if (!busy) fail("stimulus", model.now, "busy_o fell around a coincidence meant to be vetoed");
+        cycles(50);
+      end
+      until_cycle(coinc_edges[coinc_edges.size()-1] + BinCycles * model.latency + 2000);
+      u_serdes.stall(0);
+      while (model.pending.size() != 0) @(negedge clk);
+      check_vetoes($sformatf("queue full round %0d", round));
+    end
+    drain();
+    report_master();
+    $display("  queue full: %0d skipped frames, %0d with the window unknown", model.skipped_frames,
+             model.unknown_frames);
+    if (model.skipped_frames < 32)
+      fail("test", model.now, $sformatf(
+           "only %0d skipped frames, the stimulus missed a full queue", model.skipped_frames));
+  endtask
+
+  // SYNC WITH COINCIDENCES IN FLIGHT
+  // In each round the sync meets an event being read, coincidences whose accepts leave after it, and
+  // hits in the capture pipeline.
+  task automatic test_sync_coinc();
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(80, 8);
+    u_layers.set_shape(4, 12, 2);
+    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+    wait_open();
+    enter_master();
+    expected_vetoes = 0;
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      longint cluster_abs;
+      int unused_phase;
+      longint sync_cycle;
+      longint edge_cycle;
+      longint delay = BinCycles * model.latency;
+      master_traffic(20000, 5.0e4, 1.0e4, 150, 0.5);
+      wait_triggers_done();
+      cycles(delay + 40);
+
+      // event read at the sync
+      model.predict(current() + 1, cluster_abs, unused_phase);
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      edge_cycle = launch(planned_coincidence_t'{model.cycle_of(cluster_abs + 1, 0), -1, 4, 1'b0});
+      sync_cycle = edge_cycle + delay + 40 + 30 * round;
+
+      // coincidences in flight at the sync, one just before it
+      plan_coincidence(sync_cycle - delay + 3 * SyncMargin);
+      plan_coincidence(sync_cycle - delay / 2);
+      plan_coincidence(sync_cycle - 30);
+
+      // hits in the capture pipeline at the sync, and hits of the old time base after it
+      until_cycle(sync_cycle - 20);
+      for (int i = 0; i < NumRegions; i++) begin
+        void'(send(i * RegionCols + 5, 7 * i, model.abs_bin - 1, 9, sync_cycle - 3 + i % 4, 1'b0));
+        void'(send(i * RegionCols + 6, 7 * i, model.abs_bin, 9, sync_cycle + 60 + 2 * i, 1'b0));
+      end
+      until_cycle(sync_cycle);
+      foreach (model.master_expected[i])
+      if (model.master_expected[i].cycle > sync_cycle - SyncMargin &&
+          model.master_expected[i].cycle < sync_cycle + SyncMargin)
+        fail("stimulus", model.now, "an accept within the sync margin");
+      sync_pulse();
+
+      // a coincidence in the quarantine, then traffic again once windows are live
+      plan_coincidence(current() + 100);
+      wait_triggers_done();
+      wait_live();
+    end
+    master_traffic(20000, 5.0e4, 1.0e4, 150, 0.5);
+    wait_triggers_done();
+    drain();
+    report_master();
+    report_ratio("sync");
+  endtask
+
+  // RESET IN MASTER MODE
+  // Reset with coincidences in flight, then a register read whose setup phase is the first cycle with
+  // rst_ni high, and an accept in the first cycle after the reset synchronizer lets go.
+  task automatic test_reset_master();
+    logic [ApbDataW-1:0] value;
+    bit error;
+    longint release_cycle;
+    longint answered;
+    longint accept_cycle;
+    u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.0);
+    u_serdes.set_ready(70, 8);
+    u_layers.set_shape(4, 12, 2);
+    wait_open();
+    for (int round = 0; round < 3; round++) begin
+      u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+      if (round > 0) set_trigger(40 + 30 * round, 2 + 2 * round, 50);
+      enter_master();
+      expected_vetoes = 0;
+      dropped_seen = model.master_dropped;
+      wait_live();
+      master_traffic(15000 + 5000 * round, 1.0e5, 2.0e4, 150, 0.5);
+      for (int i = 0; i < 3; i++) plan_coincidence(current() + 30 * i);
+      wait_triggers_done();
+      cycles(60);
+      if (model.master_expected.size() == 0)
+        fail("stimulus", model.now, "no coincidence in flight at the reset");
+      coinc_cut += model.master_expected.size();
+      u_layers.stop_finder();
+      reset_chip(10 + 7 * round);
+      release_cycle = current();
+      fork
+        begin
+          u_apb.read(CtrlAddr, value, error);
+          answered = model.now;
+        end
+        begin
+          cycles(ResetSyncCycles);
+          accept_cycle = current();
+          pulse_accept_in();
+        end
+      join
+      if (error || value != CtrlReset)
+        fail("host", model.now, $sformatf(
+             "first read after reset gives CTRL %08x, error %0d", value, error));
+      if (answered - release_cycle > ResetSyncCycles + 1)
+        fail("host", model.now, $sformatf(
+             "register read answered %0d cycles after reset release", answered - release_cycle));
+      if (model.last_accept_cycle != accept_cycle)
+        fail("stimulus", model.now, "the accept after reset did not reach the model");
+      $display("  reset %0d: CTRL read answered after %0d cycles, accept in cycle %0d after release",
+               round, answered - release_cycle, accept_cycle - release_cycle);
+      while (model.pending.size() != 0) @(negedge clk);
+      expected_vetoes = 0;
+      check_vetoes($sformatf("after reset %0d", round));
+    end
+    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+    enter_master();
+    wait_live();
+    master_traffic(20000, 5.0e4, 1.0e4, 150, 0.5);
+    wait_triggers_done();
+    drain();
+    report_master();
+  endtask
+
+  // SKIP RECORDS ACROSS SYNC
+  // The link stops and long frames fill the derandomizer, so the queue cannot drain. Accepts then fill
+  // the queue and the skip records, and the syncs restart the numbers of the skipped events.
+  task automatic test_skip_sync();
+    level_reg_t level;
+    longint wait_limit;
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    wait_open();
+    set_trigger(50, 8, 50);
+    expected_vetoes = 0;
+    wait_live();
+    u_serdes.stall(1_000_000);
+    for (int i = 0; i < 12; i++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
+      cycles(BinCycles * rng.range(12, 20));
+    end
+    wait_limit = current() + 40000;
+    do begin
+      cycles(200);
+      apb_read(LevelAddr, level);
+    end while (level.derand_words <= DerandBusy && current() < wait_limit);
+    $display("  derandomizer holds %0d words, queue %0d entries", level.derand_words,
+             level.queue_entries);
+    if (level.derand_words <= DerandBusy)
+      fail("stimulus", model.now, "the derandomizer did not fill with the link stopped");
+    while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
+
+    // queue and skip records full, then a sync, more accepts, a second sync and more accepts
+    burst_size = 36;
+    plan_burst(current());
+    wait_triggers_done();
+    cycles(40);
+    for (int round = 0; round < 2; round++) begin
+      apb_read(LevelAddr, level);
+      $display("  sync %0d with %0d queue entries and %0d derandomizer words", round,
+               level.queue_entries, level.derand_words);
+      if (round == 0 && level.queue_entries != QueueSize)
+        fail("stimulus", model.now, "the queue is not full at the first sync");
+      sync_pulse();
+      cycles(SyncMargin);
+      burst_size = 6;
+      plan_burst(current());
+      wait_triggers_done();
+      cycles(400);
+    end
+    u_serdes.stall(0);
+    drain();
+    $display("  skip and sync: %0d accepts, %0d skipped frames, %0d with the window unknown",
+             model.accepts, model.skipped_frames, model.unknown_frames);
+    if (model.unknown_frames < 8)
+      fail("test", model.now, $sformatf(
+           "only %0d frames with the window unknown, the stimulus missed full skip records",
+           model.unknown_frames
+           ));
+  endtask
+
+  // MODE CHANGE WITH COINCIDENCES IN FLIGHT
+  // While the change to slave mode waits for the delay line, accept_i edges and new coincidences are
+  // vetoed and counted. In master mode without a change pending, accept_i is ignored.
+  task automatic test_mode_change();
+    int latencies[2] = '{50, 100};
+    u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    u_layers.set_shape(4, 12, 2);
+    wait_open();
+    expected_vetoes = 0;
+    foreach (latencies[round]) begin
+      longint delay;
+      longint write_cycle;
+      longint last_accept;
+      set_trigger(latencies[round], 4, 50);
+      delay = BinCycles * model.latency;
+      wait_live();
+      u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+
+      // slave mode
+      for (int i = 0; i < 3; i++) plan_accept(current() + 20 + 60 * i);
+      cycles(300);
+      enter_master();
+
+      // master mode, accept_i ignored
+      for (int i = 0; i < 6; i++) plan_coincidence(current() + 20 + 80 * i);
+      cycles(100);
+      pulse_accept_in();
+      cycles(60);
+      pulse_accept_in();
+      wait_triggers_done();
+      check_vetoes($sformatf("master mode, L = %0d", model.latency));
+
+      // change to slave after the third accept, three coincidences still in flight
+      until_cycle(coinc_edges[coinc_edges.size()-4] + delay + 30);
+      enter_mode(1'b0);
+      write_cycle = current();
+      last_accept = last_planned_accept();
+      if (last_accept < write_cycle + 60)
+        fail("stimulus", model.now, "no coincidence left in flight at the mode change");
+      until_cycle(write_cycle + 20);
+      pulse_accept_in();
+      expected_vetoes++;
+      void'(launch(planned_coincidence_t'{current() + 10, -1, 4, 1'b1}));
+      cycles(40);
+      pulse_accept_in();
+      expected_vetoes++;
+      until_cycle(last_accept - 30);
+      void'(launch(planned_coincidence_t'{current(), -1, 4, 1'b1}));
+      pulse_accept_in();
+      expected_vetoes++;
+      until_cycle(last_accept + 40);
+      check_vetoes($sformatf("change pending, L = %0d", model.latency));
+
+      // slave mode in force
+      model.master = 1'b0;
+      for (int i = 0; i < 3; i++) plan_accept(current() + 10 + 40 * i);
+      cycles(300);
+      check_vetoes($sformatf("slave mode, L = %0d", model.latency));
+
+      // back to master with nothing in flight, which takes effect at once
+      enter_master();
+      plan_coincidence(current());
+      wait_triggers_done();
+      until_cycle(last_planned_accept() + 40);
+      enter_mode(1'b0);
+      cycles(16);
+      model.master = 1'b0;
+      u_layers.stop_finder();
+      plan_accept(current() + 12);
+      cycles(200);
+    end
+    drain();
+    report_master();
+  endtask
+
+  // BURSTS AT THE MINIMUM ACCEPT SPACING
+  // Target-1 hits at L = 100, W = 8, with the 20 kHz of accepts in bursts of 4, one accept every 4
+  // cycles. A quarter of the bursts cover a cluster.
+  task automatic test_burst_l100_w8(longint length);
+    longint stop;
+    longint last_start = -100000;
+    real burst_per_cycle = 5.0e3 / CyclesPerSecond;
+    u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
+    for (int i = 0; i < 8; i++)
+      u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
+    u_serdes.set_ready(90, 8);
+    wait_open();
+    set_trigger(100, 8, model.late_limit);
+    expected_vetoes = 0;
+    wait_live();
+    burst_size = 4;
+    stop = current() + length;
+    while (current() < stop) begin
+      longint start = -1;
+      @(negedge clk);
+      if (rng.chance(burst_per_cycle * 0.75)) start = current() + 1;
+      if (rng.chance(5.0e3 / CyclesPerSecond)) begin
+        longint cluster_abs;
+        int cluster_phase;
+        model.predict(current() + 1, cluster_abs, cluster_phase);
+        u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
+        if (rng.chance(0.25))
+          start = model.cycle_of(cluster_abs + rng.below(model.window) + model.latency, rng.below(
+                                 BinCycles));
+      end
+      if (start >= 0) begin
+        if (start < last_start + 4 * burst_size * burst_period)
+          start = last_start + 4 * burst_size * burst_period;
+        plan_burst(start);
+        last_start = start;
+      end
+    end
+    wait_triggers_done();
+    drain();
+    report_ratio("bursts");
+    $display("  bursts: %0d accepts in bursts of %0d, %0d cycles apart", burst_accepts, burst_size,
+             burst_period);
+    if (burst_accepts < 20) fail("test", model.now, $sformatf("only %0d accepts", burst_accepts));
+  endtask
+
   task automatic run_trigger_test(string name, longint length, output bit found);
     found = 1'b1;
     case (name)
+      "target1_master": test_target1_master(100, 8, length);
+      "target1_master_mid": test_target1_master(75, 6, length);
+      "queue_full_slave": test_queue_full_slave();
+      "queue_full_master": test_queue_full_master();
+      "sync_coinc": test_sync_coinc();
+      "reset_master": test_reset_master();
+      "skip_sync": test_skip_sync();
+      "mode_change": test_mode_change();
+      "burst_l100_w8": test_burst_l100_w8(length);
       default: found = 1'b0;
     endcase
   endtask
