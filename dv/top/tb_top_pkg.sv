@@ -891,7 +891,8 @@ package tb_top_pkg;
     function void expect_optional_near(longint at, int margin);
       foreach (master_expected[i]) begin
         longint edge_cycle = master_expected[i].cycle - BinLength * master_expected[i].latency;
-        if (edge_cycle >= at - margin && edge_cycle <= at + margin) master_expected[i].optional = 1'b1;
+        if (edge_cycle >= at - margin && edge_cycle <= at + margin)
+          master_expected[i].optional = 1'b1;
       end
     endfunction
 

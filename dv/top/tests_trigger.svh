@@ -140,9 +140,10 @@
   endfunction
 
   task automatic report_master();
-    $display("  coincidences: %0d taken (%0d near busy), %0d known vetoed; accept_o at 8L: %0d, %0d vetoed by busy; finder %0d found, %0d unplanned",
-             coinc_taken, coinc_optional, coinc_vetoed, model.master_matched,
-             model.master_dropped, u_layers.found, u_layers.unclaimed);
+    $display(
+        "  coincidences: %0d taken (%0d near busy), %0d known vetoed; accept_o at 8L: %0d, %0d vetoed by busy; finder %0d found, %0d unplanned",
+        coinc_taken, coinc_optional, coinc_vetoed, model.master_matched, model.master_dropped,
+        u_layers.found, u_layers.unclaimed);
     if (model.master_matched + model.master_dropped + coinc_cut != coinc_taken)
       fail("test", model.now, $sformatf(
            "%0d coincidences taken but %0d accepts seen, %0d vetoed and %0d cut by reset",
@@ -155,10 +156,11 @@
 
   function automatic void report_ratio(string label);
     real bin_count = model.window_bins == 0 ? 1.0 : real'(model.window_bins);
-    $display("  %s: in-window hits %0d, in frames %0d (%.4f%%), truncated bins %0d of %0d (%.3f%%), late bins %0d",
-             label, model.in_window, model.in_window_present, 100.0 * model.target_fraction(),
-             model.truncated_bins, model.window_bins, 100.0 * real'(model.truncated_bins) / bin_count,
-             model.late_bins);
+    $display(
+        "  %s: in-window hits %0d, in frames %0d (%.4f%%), truncated bins %0d of %0d (%.3f%%), late bins %0d",
+        label, model.in_window, model.in_window_present, 100.0 * model.target_fraction(),
+        model.truncated_bins, model.window_bins, 100.0 * real'(model.truncated_bins) / bin_count,
+        model.late_bins);
   endfunction
 
   // TRAFFIC IN MASTER MODE
@@ -177,10 +179,10 @@
         int cluster_phase;
         model.predict(current() + 1, cluster_abs, cluster_phase);
         u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
-        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0)))
-          plan_coincidence(model.cycle_of(
-                           cluster_abs + (rng.chance(0.5) ? model.window - 1 : rng.below(
-                               model.window)), rng.below(3)));
+        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0))) begin
+          int offset = rng.chance(0.5) ? model.window - 1 : rng.below(model.window);
+          plan_coincidence(model.cycle_of(cluster_abs + offset, rng.below(3)));
+        end
       end
     end
   endtask
@@ -273,7 +275,7 @@
       coinc_spacing = 9;
       start = current() + 4;
       for (int i = 0; i < 40; i++)
-        plan_coincidence(start + 9 * i, 1'b0, 4 * rng.below(NumLayers / 4) + rng.below(2), 3);
+      plan_coincidence(start + 9 * i, 1'b0, 4 * rng.below(NumLayers / 4) + rng.below(2), 3);
       wait_triggers_done();
 
       // vetoed while busy is high
@@ -281,10 +283,13 @@
       cycles(40);
       coinc_spacing = 64;
       for (int i = 0; i < 3; i++) begin
-        if (!busy) fail("stimulus", model.now, "busy_o fell before a coincidence meant to be vetoed");
-        edge_cycle = launch(planned_coincidence_t'{current() + 2, 4 * rng.below(NumLayers / 4), 3, 1'b1});
+        if (!busy)
+          fail("stimulus", model.now, "busy_o fell before a coincidence meant to be vetoed");
+        edge_cycle =
+            launch(planned_coincidence_t'{current() + 2, 4 * rng.below(NumLayers / 4), 3, 1'b1});
         until_cycle(edge_cycle + BusyMargin);
-        if (!busy) fail("stimulus", model.now, "busy_o fell around a coincidence meant to be vetoed");
+        if (!busy)
+          fail("stimulus", model.now, "busy_o fell around a coincidence meant to be vetoed");
         cycles(50);
       end
       until_cycle(coinc_edges[coinc_edges.size()-1] + BinCycles * model.latency + 2000);
@@ -379,7 +384,7 @@
       expected_vetoes = 0;
       dropped_seen = model.master_dropped;
       wait_live();
-      master_traffic(15000 + 5000 * round, 1.0e5, 2.0e4, 150, 0.5);
+      master_traffic(15000 + 5000 * round, 2.0e5, 2.0e4, 150, 0.5);
       for (int i = 0; i < 3; i++) plan_coincidence(current() + 30 * i);
       wait_triggers_done();
       cycles(60);
@@ -408,8 +413,9 @@
              "register read answered %0d cycles after reset release", answered - release_cycle));
       if (model.last_accept_cycle != accept_cycle)
         fail("stimulus", model.now, "the accept after reset did not reach the model");
-      $display("  reset %0d: CTRL read answered after %0d cycles, accept in cycle %0d after release",
-               round, answered - release_cycle, accept_cycle - release_cycle);
+      $display(
+          "  reset %0d: CTRL read answered after %0d cycles, accept in cycle %0d after release",
+          round, answered - release_cycle, accept_cycle - release_cycle);
       while (model.pending.size() != 0) @(negedge clk);
       expected_vetoes = 0;
       check_vetoes($sformatf("after reset %0d", round));
@@ -417,7 +423,7 @@
     u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
     enter_master();
     wait_live();
-    master_traffic(20000, 5.0e4, 1.0e4, 150, 0.5);
+    master_traffic(30000, 2.0e5, 2.0e4, 150, 0.5);
     wait_triggers_done();
     drain();
     report_master();
@@ -439,7 +445,8 @@
     for (int i = 0; i < 12; i++) begin
       longint cluster_abs = model.abs_bin;
       u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
-      plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
+      for (int k = 0; k < 3; k++)
+      plan_accept_in_bin(cluster_abs + 2 + 2 * k + model.latency, rng.below(BinCycles));
       cycles(BinCycles * rng.range(12, 20));
     end
     wait_limit = current() + 40000;
@@ -585,8 +592,9 @@
         model.predict(current() + 1, cluster_abs, cluster_phase);
         u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
         if (rng.chance(0.25))
-          start = model.cycle_of(cluster_abs + rng.below(model.window) + model.latency, rng.below(
-                                 BinCycles));
+          start = model.cycle_of(
+              cluster_abs + rng.below(model.window) + model.latency, rng.below(BinCycles)
+          );
       end
       if (start >= 0) begin
         if (start < last_start + 4 * burst_size * burst_period)
