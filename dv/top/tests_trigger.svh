@@ -430,8 +430,8 @@
   endtask
 
   // SKIP RECORDS ACROSS SYNC
-  // The link stops behind long frames, so the queue cannot drain. Accepts then fill the queue and the
-  // skip records, and the syncs restart the numbers of the skipped events.
+  // With the link stopped, a burst fills the queue and the skip records faster than extraction drains
+  // them. Two syncs follow while they are full, and each restarts the numbers of the skipped events.
   task automatic test_skip_sync();
     level_reg_t level;
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
