@@ -21,62 +21,97 @@ module plt_sort
   localparam int unsigned CountW = BufCountW;
   localparam int unsigned HitW = $bits(buf_hit_t);
   localparam int unsigned BeatW = $bits(walk_beat_t);
+  localparam int unsigned RecordDepth = 4;
+  localparam int unsigned RecordLevelW = $clog2(RecordDepth + 1);
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
 
   typedef logic [IndexW-1:0] index_t;
   typedef logic [RegionCols-1:0] col_mask_t;
 
+  // One per stream, in arrival order
+  typedef struct packed {
+    logic filled;  // the stream has hits and holds a buffer
+    logic buffer;
+    walk_status_e status;
+  } record_t;
+
+  // A column list to walk, or the status beat that ends a stream
+  typedef struct packed {
+    logic end_of_stream;
+    logic buffer;
+    logic release_buffer;  // the last read of this buffer has been issued
+    walk_status_e status;
+    index_t head;
+    index_t tail;
+  } token_t;
+
   // BUFFERS
   logic active_q;  // low in reset, so no beat is taken then
-  logic [NumBuffers-1:0] full_q;  // stream complete, drain pending or running
-  col_mask_t [NumBuffers-1:0] occupied_q;
+  logic [NumBuffers-1:0] full_q;  // holds a complete stream with hits
+  col_mask_t [NumBuffers-1:0] occupied_q;  // columns not yet handed to the walker
   logic [NumBuffers-1:0][CountW-1:0] count_q;
-  walk_status_e [NumBuffers-1:0] status_q;
   index_t [NumBuffers-1:0][RegionCols-1:0] head_q;
   index_t [NumBuffers-1:0][RegionCols-1:0] tail_q;
   index_t [NumBuffers-1:0][StoreDepth-1:0] next_q;
   logic fill_buffer_q;
-  logic drain_buffer_q;
+  logic [NumBuffers-1:0] release_buffer;
 
   // FILL SIDE
   logic fill_hit;
   logic fill_end;
+  logic stream_empty;
   logic [ColW-1:0] fill_col;
   index_t fill_index;
 
-  // DRAIN SIDE
-  logic draining_q;
-  col_mask_t pending_q;  // columns not yet handed to the walker
+  // STREAM RECORDS
+  record_t record_in;
+  record_t record;
+  logic record_ready;
+  logic record_valid;
+  logic record_pop;
+  logic [RecordLevelW-1:0] unused_record_level;
+
+  // LIST STAGE
+  logic list_buffer;
   col_mask_t lowest;
-  logic list_valid_q;  // next column list, ready for the walker
-  index_t list_head_q;
-  index_t list_tail_q;
   index_t lowest_head;
   index_t lowest_tail;
-  logic list_free;
-  logic walk_valid_q;
-  index_t walk_index_q;
-  index_t walk_tail_q;
-  logic walk_last;
-  logic take_list;
-  logic read_q;  // staging store read in flight
+  logic token_free;
+  logic list_step;
+  logic end_step;
+  logic token_valid_q;
+  token_t token_q;
+
+  // WALK STAGE
+  logic op_valid_q;
+  logic op_end_q;
+  logic op_buffer_q;
+  walk_status_e op_status_q;
+  index_t op_index_q;
+  index_t op_tail_q;
+  logic op_last;
   logic issue;
-  logic drain_done;
-  logic push_end;
+  logic token_take;
+  logic credit;
+
+  // READ STAGE
+  logic stage_valid_q;
+  logic stage_end_q;
+  logic stage_buffer_q;
+  walk_status_e stage_status_q;
 
   // STAGING STORES
   logic [NumBuffers-1:0] ram_req;
   logic [NumBuffers-1:0] ram_we;
+  logic [NumBuffers-1:0] ram_read;
   index_t [NumBuffers-1:0] ram_addr;
   logic [NumBuffers-1:0][HitW-1:0] ram_rdata;
 
   // OUTPUT FIFO
-  logic out_push;
   walk_beat_t out_data;
   logic out_in_ready;
   logic [OutLevelW-1:0] out_level;
-  logic credit;
 
   // FILL
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -87,10 +122,13 @@ module plt_sort
     end
   end
 
-  assign in_ready_o = active_q && !full_q[fill_buffer_q];
-  assign fill_hit   = in_valid_i && in_ready_o && !in_beat_i.eos;
-  assign fill_end   = in_valid_i && in_ready_o && in_beat_i.eos;
-  assign fill_col   = in_beat_i.hit.col;
+  // A stream without hits needs no buffer, only a record, so its status beat is taken even while
+  // both buffers are full. While the fill buffer is full no hit can have been taken.
+  assign stream_empty = full_q[fill_buffer_q] || (count_q[fill_buffer_q] == '0);
+  assign in_ready_o = active_q && (in_beat_i.eos ? record_ready : !full_q[fill_buffer_q]);
+  assign fill_hit = in_valid_i && in_ready_o && !in_beat_i.eos;
+  assign fill_end = in_valid_i && in_ready_o && in_beat_i.eos;
+  assign fill_col = in_beat_i.hit.col;
   assign fill_index = count_q[fill_buffer_q][IndexW-1:0];
 
   // Column lists carry payload only. occupied_q says which heads and tails are valid, so the
@@ -104,13 +142,41 @@ module plt_sort
         head_q[fill_buffer_q][fill_col] <= fill_index;
       end
     end
-    if (fill_end) begin
-      status_q[fill_buffer_q] <= in_beat_i.status;
+  end
+
+  assign record_in = '{filled: !stream_empty, buffer: fill_buffer_q, status: in_beat_i.status};
+
+  plt_fifo #(
+      .Width($bits(record_t)),
+      .Depth(RecordDepth)
+  ) u_records (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (fill_end),
+      .in_ready_o (record_ready),
+      .in_data_i  (record_in),
+      .out_valid_o(record_valid),
+      .out_ready_i(record_pop),
+      .out_data_o (record),
+      .level_o    (unused_record_level)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_buffer_q <= 1'b0;
+    end else if (flush_i) begin
+      fill_buffer_q <= 1'b0;
+    end else if (fill_end && !stream_empty) begin
+      fill_buffer_q <= !fill_buffer_q;
     end
   end
 
   for (genvar b = 0; b < NumBuffers; b++) begin : g_buffer
     localparam logic Buffer = (b == 1);
+
+    assign release_buffer[b] = token_take && token_q.end_of_stream && token_q.release_buffer
+        && (token_q.buffer == Buffer);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -121,24 +187,28 @@ module plt_sort
         full_q[b]     <= 1'b0;
         occupied_q[b] <= '0;
         count_q[b]    <= '0;
-      end else if (push_end && (drain_buffer_q == Buffer)) begin
-        full_q[b]     <= 1'b0;
-        occupied_q[b] <= '0;
-        count_q[b]    <= '0;
+      end else if (release_buffer[b]) begin
+        full_q[b]  <= 1'b0;
+        count_q[b] <= '0;
+      end else if (full_q[b]) begin
+        if (list_step && (list_buffer == Buffer)) begin
+          occupied_q[b] <= occupied_q[b] & ~lowest;
+        end
       end else if (fill_buffer_q == Buffer) begin
         if (fill_hit) begin
           occupied_q[b][fill_col] <= 1'b1;
           count_q[b] <= count_q[b] + 1'b1;
         end
-        if (fill_end) begin
+        if (fill_end && !stream_empty) begin
           full_q[b] <= 1'b1;
         end
       end
     end
 
     assign ram_we[b]   = fill_hit && (fill_buffer_q == Buffer);
-    assign ram_req[b]  = ram_we[b] || (issue && (drain_buffer_q == Buffer));
-    assign ram_addr[b] = ram_we[b] ? fill_index : walk_index_q;
+    assign ram_read[b] = issue && !op_end_q && (op_buffer_q == Buffer);
+    assign ram_req[b]  = ram_we[b] || ram_read[b];
+    assign ram_addr[b] = ram_we[b] ? fill_index : op_index_q;
 
     plt_ram_1p #(
         .Depth(StoreDepth),
@@ -152,10 +222,15 @@ module plt_sort
         .rdata_o(ram_rdata[b])
     );
 
-    `PLT_ASSERT(store_one_role, !(ram_we[b] && issue && (drain_buffer_q == Buffer)))
+    `PLT_ASSERT(store_one_role, !(ram_we[b] && ram_read[b]))
+    `PLT_ASSERT(fill_of_free_buffer, ram_we[b] |-> !full_q[b])
+    `PLT_ASSERT(read_of_full_buffer, ram_read[b] |-> full_q[b])
+    `PLT_ASSERT(release_of_drained_buffer, release_buffer[b] |-> full_q[b] && occupied_q[b] == '0)
   end
 
-  // LOWEST PENDING COLUMN
+  // LIST STAGE
+  // Takes the stream records in order and turns each into its column lists, lowest column
+  // first, followed by its status beat.
   function automatic col_mask_t lowest_set(col_mask_t mask);
     col_mask_t below;
     below[0] = 1'b0;
@@ -165,97 +240,99 @@ module plt_sort
     return mask & ~below;
   endfunction
 
-  assign lowest = lowest_set(pending_q);
+  assign list_buffer = record.buffer;
+  assign lowest = lowest_set(occupied_q[list_buffer]);
 
   always_comb begin
     lowest_head = '0;
     lowest_tail = '0;
     for (int unsigned c = 0; c < RegionCols; c++) begin
-      lowest_head |= lowest[c] ? head_q[drain_buffer_q][c] : '0;
-      lowest_tail |= lowest[c] ? tail_q[drain_buffer_q][c] : '0;
+      lowest_head |= lowest[c] ? head_q[list_buffer][c] : '0;
+      lowest_tail |= lowest[c] ? tail_q[list_buffer][c] : '0;
     end
   end
 
-  // WALKER
-  // The next column list waits in list_head_q and list_tail_q, so the walker moves from the tail
-  // of one list to the head of the next without a bubble.
-  assign credit = (out_level + OutLevelW'(read_q)) < OutLevelW'(OutDepth);
-  assign issue = walk_valid_q && credit;
-  assign walk_last = (walk_index_q == walk_tail_q);
-  assign take_list = list_valid_q && (!walk_valid_q || (issue && walk_last));
-  assign list_free = !list_valid_q || take_list;
-  assign drain_done = draining_q && (pending_q == '0) && !list_valid_q && !walk_valid_q && !read_q;
-  assign push_end = drain_done && out_in_ready;
+  assign token_free = !token_valid_q || token_take;
+  assign list_step = token_free && record_valid && record.filled && (occupied_q[list_buffer] != '0);
+  assign end_step = token_free && record_valid && !list_step;
+  assign record_pop = end_step;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fill_buffer_q  <= 1'b0;
-      drain_buffer_q <= 1'b0;
-      draining_q     <= 1'b0;
-      pending_q      <= '0;
-      list_valid_q   <= 1'b0;
-      walk_valid_q   <= 1'b0;
-      read_q         <= 1'b0;
+      token_valid_q <= 1'b0;
     end else if (flush_i) begin
-      fill_buffer_q  <= 1'b0;
-      drain_buffer_q <= 1'b0;
-      draining_q     <= 1'b0;
-      pending_q      <= '0;
-      list_valid_q   <= 1'b0;
-      walk_valid_q   <= 1'b0;
-      read_q         <= 1'b0;
-    end else begin
-      read_q <= issue;
-
-      if (fill_end) begin
-        fill_buffer_q <= !fill_buffer_q;
-      end
-
-      if (!draining_q && full_q[drain_buffer_q]) begin
-        draining_q <= 1'b1;
-        pending_q  <= occupied_q[drain_buffer_q];
-      end else if (push_end) begin
-        draining_q     <= 1'b0;
-        drain_buffer_q <= !drain_buffer_q;
-      end
-
-      if (draining_q && list_free) begin
-        list_valid_q <= (pending_q != '0);
-        pending_q    <= pending_q & ~lowest;
-      end
-
-      if (take_list) begin
-        walk_valid_q <= 1'b1;
-      end else if (issue && walk_last) begin
-        walk_valid_q <= 1'b0;
-      end
+      token_valid_q <= 1'b0;
+    end else if (list_step || end_step) begin
+      token_valid_q <= 1'b1;
+    end else if (token_take) begin
+      token_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (draining_q && list_free) begin
-      list_head_q <= lowest_head;
-      list_tail_q <= lowest_tail;
+    if (list_step || end_step) begin
+      token_q <= '{
+          end_of_stream: end_step,
+          buffer: list_buffer,
+          release_buffer: end_step && record.filled,
+          status: record.status,
+          head: lowest_head,
+          tail: lowest_tail
+      };
     end
-    if (take_list) begin
-      walk_index_q <= list_head_q;
-      walk_tail_q  <= list_tail_q;
+  end
+
+  // WALK STAGE
+  // One read or one status beat per cycle. The next token is taken in the cycle of the last
+  // read of a list, so lists and streams follow each other without a bubble.
+  assign credit = (out_level + OutLevelW'(stage_valid_q)) < OutLevelW'(OutDepth);
+  assign issue = op_valid_q && credit;
+  assign op_last = op_end_q || (op_index_q == op_tail_q);
+  assign token_take = token_valid_q && (!op_valid_q || (issue && op_last));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_valid_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+    end else if (flush_i) begin
+      op_valid_q <= 1'b0;
+      stage_valid_q <= 1'b0;
+    end else begin
+      if (token_take) begin
+        op_valid_q <= 1'b1;
+      end else if (issue && op_last) begin
+        op_valid_q <= 1'b0;
+      end
+      stage_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_take) begin
+      op_end_q <= token_q.end_of_stream;
+      op_buffer_q <= token_q.buffer;
+      op_status_q <= token_q.status;
+      op_index_q <= token_q.head;
+      op_tail_q <= token_q.tail;
     end else if (issue) begin
-      walk_index_q <= next_q[drain_buffer_q][walk_index_q];
+      op_index_q <= next_q[op_buffer_q][op_index_q];
+    end
+    if (issue) begin
+      stage_end_q <= op_end_q;
+      stage_buffer_q <= op_buffer_q;
+      stage_status_q <= op_status_q;
     end
   end
 
   // OUTPUT
-  assign out_push = read_q || push_end;
-
   always_comb begin
     out_data = '0;
-    if (read_q) begin
-      out_data.status = WalkComplete;
-      out_data.hit = ram_rdata[drain_buffer_q];
-    end else begin
+    if (stage_end_q) begin
       out_data.eos = 1'b1;
-      out_data.status = status_q[drain_buffer_q];
+      out_data.status = stage_status_q;
+    end else begin
+      out_data.status = WalkComplete;
+      out_data.hit = ram_rdata[stage_buffer_q];
     end
   end
 
@@ -266,7 +343,7 @@ module plt_sort
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_i),
-      .in_valid_i (out_push),
+      .in_valid_i (stage_valid_q),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_data),
       .out_valid_o(out_valid_o),
@@ -277,15 +354,36 @@ module plt_sort
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Hits taken per stream, checked against the hits emitted before its status beat
+  logic [CountW-1:0] taken_counts[$];
   logic [CountW-1:0] emitted_q;
+  logic count_error_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      taken_counts.delete();
       emitted_q <= '0;
-    end else if (flush_i || push_end) begin
+      count_error_q <= 1'b0;
+    end else if (flush_i) begin
+      taken_counts.delete();
       emitted_q <= '0;
-    end else if (read_q) begin
-      emitted_q <= emitted_q + 1'b1;
+      count_error_q <= 1'b0;
+    end else begin
+      count_error_q <= 1'b0;
+      if (stage_valid_q && stage_end_q) begin
+        emitted_q <= '0;
+        if ((taken_counts.size() == 0) || (taken_counts[0] != emitted_q)) begin
+          count_error_q <= 1'b1;
+        end
+        if (taken_counts.size() != 0) begin
+          void'(taken_counts.pop_front());
+        end
+      end else if (stage_valid_q) begin
+        emitted_q <= emitted_q + 1'b1;
+      end
+      if (fill_end) begin
+        taken_counts.push_back(stream_empty ? '0 : count_q[fill_buffer_q]);
+      end
     end
   end
 
@@ -294,17 +392,20 @@ module plt_sort
   assign in_stalled  = !flush_i && in_valid_i && !in_ready_o;
   assign out_stalled = !flush_i && out_valid_o && !out_ready_i;
 
-  `PLT_ASSERT(every_hit_emitted, push_end |-> emitted_q == count_q[drain_buffer_q])
+  `PLT_ASSERT(every_hit_emitted, !count_error_q)
   `PLT_ASSERT(in_stable, in_stalled |=> in_valid_i && $stable(in_beat_i))
   `PLT_ASSERT(out_stable, out_stalled |=> out_valid_o && $stable(out_beat_o))
 `endif
 
   `PLT_ASSERT(stream_fits, fill_hit |-> count_q[fill_buffer_q] < CountW'(StoreDepth))
-  `PLT_ASSERT(out_fifo_room, out_push |-> out_in_ready)
-  `PLT_ASSERT(drain_of_full_buffer, draining_q |-> full_q[drain_buffer_q])
-  `PLT_ASSERT(fill_of_free_buffer, fill_hit |-> !full_q[fill_buffer_q])
-  `PLT_ASSERT(list_in_drain, list_valid_q || walk_valid_q |-> draining_q)
+  `PLT_ASSERT(out_fifo_room, stage_valid_q |-> out_in_ready)
+  `PLT_ASSERT(record_of_full_buffer, record_valid && record.filled |-> full_q[record.buffer])
+  `PLT_ASSERT(filled_record_has_lists, list_step |-> full_q[list_buffer])
   `PLT_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `PLT_ASSERT_KNOWN(in_ready_known, in_ready_o)
+  `PLT_COVER(status_beats_back_to_back, stage_valid_q && stage_end_q && $past
+             (stage_valid_q && stage_end_q))
+  `PLT_COVER(fill_while_draining, fill_hit && issue && !op_end_q)
+  `PLT_COVER(empty_stream_behind_full_buffers, fill_end && full_q == '1)
 
 endmodule

@@ -6,6 +6,9 @@ module tb_sort;
   localparam int unsigned FastStreams = 120;
   localparam int unsigned FlushStreams = 150;
   localparam int unsigned ResetStreams = 150;
+  localparam int unsigned EmptyStreams = 400;
+  localparam int unsigned MixedStreams = 300;
+  localparam int unsigned StreamLatency = 5;  // status beat in to first beat out
   localparam int unsigned MaxHits = 256;
   localparam int unsigned WatchdogCycles = 2_000_000;
 
@@ -14,6 +17,8 @@ module tb_sort;
     PhaseFast,
     PhaseFlush,
     PhaseReset,
+    PhaseEmpty,
+    PhaseMixed,
     PhaseDone
   } phase_e;
 
@@ -50,6 +55,15 @@ module tb_sort;
   int gaps_checked = 0;
   int last_hit_cycle = -1;
 
+  // Throughput checks: input cycle of every status beat, output gaps between streams
+  int end_cycles[$];
+  bit stream_start = 1'b1;
+  int last_out_cycle = -1;
+  int stream_gaps_checked = 0;
+  int empty_first_cycle = -1;
+  int empty_last_cycle = -1;
+  int empty_out = 0;
+
   always #1 clk = ~clk;
 
   plt_sort u_dut (
@@ -76,7 +90,9 @@ module tb_sort;
     int length;
     int pattern = $urandom_range(0, 3);
     logic [ColW-1:0] base_col = ColW'($urandom());
-    if (kind < 8) length = 0;
+    if (phase == PhaseEmpty) length = 0;
+    else if (phase == PhaseMixed) length = (kind < 60) ? 0 : $urandom_range(1, 40);
+    else if (kind < 8) length = 0;
     else if (kind < 45) length = $urandom_range(1, 8);
     else if (kind < 75) length = $urandom_range(9, 64);
     else if (kind < 93) length = $urandom_range(65, MaxHits - 1);
@@ -137,6 +153,9 @@ module tb_sort;
       // Ports stay closed in reset, and a beat waits for the first cycle after it
       if (cycles > 0 && (in_ready || out_valid)) fail("port open in reset");
       expected.delete();
+      end_cycles.delete();
+      stream_start = 1'b1;
+      last_out_cycle = -1;
       last_hit_cycle = -1;
       if (!in_reset) begin
         have_current = 1'b0;
@@ -157,13 +176,36 @@ module tb_sort;
       // Output side
       if (flush) begin
         expected.delete();
+        end_cycles.delete();
+        stream_start = 1'b1;
+        last_out_cycle = -1;
         last_hit_cycle = -1;
       end else if (out_valid && out_ready) begin
-        if (expected.size() == 0) begin
+        if (expected.size() == 0 || end_cycles.size() == 0) begin
           fail("output beat with nothing expected");
         end else begin
           walk_beat_t want;
           want = expected.pop_front();
+
+          // With both sides always ready, a stream may only start late if it was itself late
+          if (fast_phase() && stream_start && last_out_cycle >= 0) begin
+            stream_gaps_checked++;
+            if (cycles - last_out_cycle > 1 && cycles > end_cycles[0] + int'(StreamLatency)) begin
+              fail($sformatf("idle cycle before a stream that was complete at cycle %0d",
+                             end_cycles[0]));
+            end
+          end
+          stream_start = want.eos;
+          last_out_cycle = cycles;
+          if (want.eos) begin
+            void'(end_cycles.pop_front());
+          end
+          if (phase == PhaseEmpty) begin
+            if (empty_first_cycle < 0) empty_first_cycle = cycles;
+            empty_last_cycle = cycles;
+            empty_out++;
+          end
+
           if (out_beat.eos !== want.eos) begin
             fail($sformatf("eos %0b, expected %0b", out_beat.eos, want.eos));
           end else if (want.eos) begin
@@ -177,7 +219,7 @@ module tb_sort;
             if (out_beat.hit !== want.hit) begin
               fail($sformatf("hit %h, expected %h", out_beat.hit, want.hit));
             end
-            if (phase == PhaseFast && last_hit_cycle >= 0) begin
+            if (fast_phase() && last_hit_cycle >= 0) begin
               gaps_checked++;
               if (cycles - last_hit_cycle != 1) begin
                 fail($sformatf("gap of %0d cycles inside a stream", cycles - last_hit_cycle));
@@ -195,6 +237,7 @@ module tb_sort;
         beat_index++;
         if (in_beat.eos) begin
           expect_stream(current);
+          end_cycles.push_back(cycles);
           have_current = 1'b0;
         end
       end
@@ -208,18 +251,22 @@ module tb_sort;
       // Next cycle
       if (in_valid && !in_ready && !flush) begin
         in_valid <= 1'b1;
-      end else if (have_current && (phase == PhaseFast || $urandom_range(0, 99) < 70)) begin
+      end else if (have_current && (fast_phase() || $urandom_range(0, 99) < 70)) begin
         in_valid <= 1'b1;
         in_beat  <= beat_of(current, beat_index);
       end else begin
         in_valid <= 1'b0;
         in_beat  <= walk_beat_t'($urandom());
       end
-      out_ready <= (phase == PhaseFast) || ($urandom_range(0, 99) < 60);
+      out_ready <= fast_phase() || ($urandom_range(0, 99) < 60);
       flush <= (phase == PhaseFlush) && ($urandom_range(0, 299) == 0);
       if (flush) flushes++;
     end
   end
+
+  function automatic bit fast_phase();
+    return (phase == PhaseFast) || (phase == PhaseEmpty) || (phase == PhaseMixed);
+  endfunction
 
   task automatic run_phase(phase_e next, int count);
     wait (streams.size() == 0 && !have_current && expected.size() == 0);
@@ -248,16 +295,26 @@ module tb_sort;
       repeat ($urandom_range(2, 4)) @(posedge clk);
       rst_n <= 1'b1;
     end
+    run_phase(PhaseEmpty, EmptyStreams);
+    run_phase(PhaseMixed, MixedStreams);
     run_phase(PhaseDone, 0);
 
-    if (hits_checked == 0 || gaps_checked == 0 || flushes == 0 || resets < 2) begin
+    // Back-to-back empty streams must leave at one status beat per cycle
+    if (empty_out != int'(EmptyStreams)
+        || empty_last_cycle - empty_first_cycle + 1 != int'(EmptyStreams)) begin
+      fail($sformatf("%0d empty streams left in %0d cycles", empty_out,
+                     empty_last_cycle - empty_first_cycle + 1));
+    end
+    if (hits_checked == 0 || gaps_checked == 0 || stream_gaps_checked == 0 || flushes == 0
+        || resets < 2) begin
       $fatal(1, "FAIL: nothing checked (%0d hits, %0d gaps, %0d flushes, %0d resets)",
              hits_checked, gaps_checked, flushes, resets);
     end
     if (errors != 0) $fatal(1, "FAIL %0d errors", errors);
     $display(
-        "PASS tb_sort: %0d streams, %0d hits in order, %0d back-to-back hits, %0d flushes, %0d resets",
-        streams_checked, hits_checked, gaps_checked, flushes, resets - 1);
+        "PASS tb_sort: %0d streams, %0d hits in order, %0d back-to-back hits, %0d stream starts on time, %0d empty streams in %0d cycles, %0d flushes, %0d resets",
+        streams_checked, hits_checked, gaps_checked, stream_gaps_checked, empty_out,
+        empty_last_cycle - empty_first_cycle + 1, flushes, resets - 1);
     $finish;
   end
 
