@@ -1,4 +1,4 @@
-// Per-region walk requests for one queue entry and the region-order merge.
+// Prefetched walk requests for one queue entry and the region-order merge.
 `include "plt_assert.svh"
 
 module plt_match_fetch
@@ -34,8 +34,14 @@ module plt_match_fetch
   localparam int unsigned BeatW = $bits(walk_beat_t);
 
   // A read issued at this age could still be waiting when the hold entry times out, and the
-  // label would then match the newer bin moved in at the same tick. Such bins are dropped.
+  // label would then match the newer bin moved in at the same tick. Such bins are not requested.
   localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
+
+  // A prefetched request can wait in front of a busy walker for any time, and its label and
+  // held flag are fixed when it is loaded. A stream whose request was taken at the read-age
+  // limit, or not held at a whole label wrap, may belong to a newer bin, so it is dropped and
+  // ends expired.
+  localparam int unsigned LabelWrap = 1 << BinW;
 
   localparam walk_beat_t ExpiredBeat = '{eos: 1'b1, status: WalkExpired, hit: '0};
 
@@ -46,6 +52,7 @@ module plt_match_fetch
   logic [NumRegions-1:0] fifo_out_ready;
   walk_beat_t [NumRegions-1:0] fifo_out_beat;
   logic [NumRegions-1:0][CountW-1:0] finished;
+  logic [NumRegions-1:0] region_idle;
 
   // MERGE STATE
   logic [RegionW-1:0] merge_region_q;
@@ -53,60 +60,91 @@ module plt_match_fetch
   logic merge_eos;
 
   // REQUESTS PER REGION
+  // Bins are asked for oldest first, and the next request is loaded in the cycle the walker
+  // takes the previous one, so a walker that queues requests never waits for the merge.
   for (genvar r = 0; r < NumRegions; r++) begin : g_region
-    logic [CountW-1:0] finished_q;  // bins whose stream has ended, oldest first
-    logic busy_q;  // walk accepted, status beat not yet in
+    logic [CountW-1:0] issued_q;  // bins requested or dropped
+    logic [CountW-1:0] finished_q;  // bins whose stream has ended
+    logic [CountW-1:0] inflight_q;  // requests taken, stream not ended
     logic request_q;
     walk_request_t request_data_q;
+    logic [WindowIdxW-1:0] request_index_q;
+    logic [WindowMax-1:0] discard_q;  // streams to drop, by bin index
     logic [WindowMax-1:0] delivered_q;
-    logic pending;
-    logic [WindowIdxW-1:0] bin_index;
-    logic [BinAgeW-1:0] bin_age;
+    logic more;
+    logic [WindowIdxW-1:0] issue_index;
+    logic [BinAgeW-1:0] issue_age;
+    logic [BinAgeW-1:0] taken_age;
+    logic [WindowIdxW-1:0] end_index;
     logic drop;
-    logic idle;
+    logic load;
+    logic drop_push;
+    logic request_taken;
+    logic walk_end;
     logic stream_end;
+    logic discard;
     logic [$clog2(FifoDepth + 1)-1:0] unused_level;
 
-    assign pending = active_i && (finished_q < window_i);
-    assign bin_index = WindowIdxW'(window_i - finished_q - 1'b1);
-    assign bin_age = BinAgeW'(age_i) + BinAgeW'(bin_index);
-    assign drop = lost_i[bin_index] || (bin_age >= BinAgeW'(ReadAgeLimit));
-    assign idle = pending && !busy_q && !request_q;
+    // Request side
+    assign more = active_i && (issued_q < window_i);
+    assign issue_index = WindowIdxW'(window_i - issued_q - 1'b1);
+    assign issue_age = BinAgeW'(age_i) + BinAgeW'(issue_index);
+    assign drop = lost_i[issue_index] || (issue_age >= BinAgeW'(ReadAgeLimit));
+    assign request_taken = request_q && walk_req_ready_i[r];
+    assign load = more && !drop && (!request_q || request_taken);
+    assign taken_age = BinAgeW'(age_i) + BinAgeW'(request_index_q);
 
-    // A dropped bin gets an expired status beat of its own, so the merge sees one stream per
-    // region and bin whatever was read.
-    assign fifo_in_valid[r] = busy_q ? walk_valid_i[r] : (idle && drop);
-    assign fifo_in_beat[r] = busy_q ? walk_beat_i[r] : ExpiredBeat;
-    assign walk_ready_o[r] = busy_q && fifo_in_ready[r];
-    assign stream_end = fifo_in_valid[r] && fifo_in_ready[r] && fifo_in_beat[r].eos;
+    // A dropped bin gets an expired status beat of its own once the streams ahead of it have
+    // ended, so the merge sees one stream per region and bin in order whatever was read.
+    assign region_idle[r] = !request_q && (inflight_q == '0);
+    assign drop_push = more && drop && region_idle[r] && fifo_in_ready[r];
+
+    // Stream side
+    assign end_index = WindowIdxW'(window_i - finished_q - 1'b1);
+    assign discard = discard_q[end_index];
+    assign walk_ready_o[r] = (inflight_q != '0) && fifo_in_ready[r];
+    assign walk_end = walk_valid_i[r] && walk_ready_o[r] && walk_beat_i[r].eos;
+    assign stream_end = walk_end || drop_push;
+    assign fifo_in_valid[r] = drop_push
+        || (walk_valid_i[r] && walk_ready_o[r] && (walk_beat_i[r].eos || !discard));
+    assign fifo_in_beat[r] = (drop_push || discard) ? ExpiredBeat : walk_beat_i[r];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        issued_q <= '0;
         finished_q <= '0;
-        busy_q <= 1'b0;
+        inflight_q <= '0;
         request_q <= 1'b0;
         request_data_q <= '0;
+        request_index_q <= '0;
+        discard_q <= '0;
         delivered_q <= '0;
       end else if (done_o) begin
-        finished_q  <= '0;
+        issued_q <= '0;
+        finished_q <= '0;
+        discard_q <= '0;
         delivered_q <= '0;
       end else begin
+        issued_q   <= issued_q + CountW'(load) + CountW'(drop_push);
+        finished_q <= finished_q + CountW'(stream_end);
+        inflight_q <= inflight_q + CountW'(request_taken) - CountW'(walk_end);
         if (stream_end) begin
-          finished_q <= finished_q + 1'b1;
-          delivered_q[bin_index] <= 1'b1;
-          busy_q <= 1'b0;
+          delivered_q[end_index] <= 1'b1;
         end
-        if (idle && !drop) begin
+        if (request_taken) begin
+          discard_q[request_index_q] <= (taken_age >= BinAgeW'(ReadAgeLimit))
+              || (!request_data_q.held && (taken_age >= BinAgeW'(LabelWrap)));
+        end
+        if (load) begin
           request_q <= 1'b1;
+          request_index_q <= issue_index;
           request_data_q <= '{
-              bin: end_bin_i - BinW'(bin_index),
-              held: (bin_age >= BinAgeW'(Horizon)),
-              last: last_i[bin_index]
+              bin: end_bin_i - BinW'(issue_index),
+              held: (issue_age >= BinAgeW'(Horizon)),
+              last: last_i[issue_index]
           };
-        end
-        if (request_q && walk_req_ready_i[r]) begin
+        end else if (request_taken) begin
           request_q <= 1'b0;
-          busy_q <= 1'b1;
         end
       end
     end
@@ -132,10 +170,16 @@ module plt_match_fetch
         .level_o    (unused_level)
     );
 
-    `PLT_ASSERT(beat_inside_walk, walk_valid_i[r] |-> busy_q)
-    `PLT_ASSERT(one_walk_at_a_time, request_q |-> !busy_q)
-    `PLT_ASSERT(finished_in_window, active_i |-> finished_q <= window_i)
+    `PLT_ASSERT(beat_inside_walk, walk_valid_i[r] |-> inflight_q != '0)
+    `PLT_ASSERT(streams_accounted, issued_q == finished_q + inflight_q + CountW'(request_q))
+    `PLT_ASSERT(issued_in_window, active_i |-> issued_q <= window_i)
+    `PLT_ASSERT(idle_at_done, done_o |-> region_idle[r] && (issued_q == window_i))
+    `PLT_COVER(stream_discarded, walk_valid_i[r] && walk_ready_o[r] && discard)
+    `PLT_COVER(bin_dropped_behind_walks, more && drop && !region_idle[r])
   end
+
+  `PLT_COVER(requests_back_to_back, |(walk_req_valid_o & walk_req_ready_i & $past
+             (walk_req_valid_o & walk_req_ready_i)))
 
   // Checked outside the region loop, where Verilator 5.052 gave wrong $past values for it.
   function automatic logic requests_held(

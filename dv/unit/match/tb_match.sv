@@ -6,6 +6,8 @@ module tb_match;
   localparam int unsigned StallBins = 300;
   localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned ClusterHits = 300;
+  localparam int unsigned EmptyEventLimit = 100;  // design figure for an empty W = 8 event
 
   typedef enum int {
     KindQueued,
@@ -25,6 +27,7 @@ module tb_match;
     int header_end;  // E and W shown in header 1
     int header_window;
     int accept_cycle;
+    int body_end_cycle = -1;  // cycle of the trailer reserve word
     bit lost_accept[WindowMax];
     bit lost_sync[WindowMax];
     bit late_required[WindowMax];
@@ -41,6 +44,19 @@ module tb_match;
     function bit lost(int k);
       return lost_accept[k] || lost_sync[k];
     endfunction
+  endclass
+
+  // ONE WALK
+  class walk_c;
+    int abs;
+    int source;  // -1 slot, hold index otherwise
+    bit freed;
+    bit last;
+    bit stale;  // taken at the read-age limit, the design must drop the stream
+    event_c ev;
+    int index;
+    int intended;
+    int position;
   endclass
 
   // BIN CONTENT
@@ -172,18 +188,18 @@ module tb_match;
   int errors = 0;
 
   // WALKER MODEL
-  bit walk_active[NumRegions];
-  int walk_abs[NumRegions];
-  int walk_source[NumRegions];  // -1 slot, hold index otherwise
-  bit walk_freed[NumRegions];
-  int walk_position[NumRegions];
+  // A walker holds up to walker_depth requests and streams them in the order taken. With
+  // walker_fast it keeps the timing of the walker contract, otherwise it stalls at random.
+  walk_c walks[NumRegions][$];
   int walk_delay[NumRegions];
-  bit walk_last[NumRegions];
-  event_c walk_event[NumRegions];
-  int walk_index[NumRegions];
-  int walk_intended[NumRegions];
   bit walk_presenting[NumRegions];
   walk_beat_t walk_beat_next[NumRegions];
+  int walk_beat_cycle[NumRegions];  // cycle of the last beat taken
+  bit walk_paced[NumRegions];  // appends running, one beat every other cycle
+  int walker_paced_percent = 50;
+  int walker_depth = 1;
+  bit walker_fast = 1'b0;
+  int walker_stall_percent = 0;  // chance that a stream starts after a long stall
   bit hold_valid[NumRegions][HoldDepth];
   int hold_label[NumRegions][HoldDepth];
   int hold_abs[NumRegions][HoldDepth];
@@ -219,6 +235,10 @@ module tb_match;
   int queue_owned_repeats = 0;
   bit skip_pipe[2] = '{1'b0, 1'b0};
   int holds_taken = 0;
+  int stale_walks = 0;
+  int hold_requests = 0;
+  bit cluster_next_accept = 1'b0;
+  int walker_stalls = 0;
   int hold_refusals = 0;
 
   // HELPERS
@@ -301,7 +321,7 @@ module tb_match;
   // WALK REQUESTS
   // Each region must ask for the bins of the queued events in order, oldest bin first,
   // leaving out exactly the lost bins and those too old to read.
-  task automatic take_request(int r, walk_request_t request);
+  task automatic take_request(int r, walk_request_t request, walk_c walk);
     event_c ev;
     int k;
     int abs_bin_of_request;
@@ -309,7 +329,7 @@ module tb_match;
     forever begin
       if (cursor_position[r] >= queued_ordinals.size()) begin
         fail($sformatf("region %0d request for bin %0d matches no event", r, request.bin));
-        walk_event[r] = null;
+        walk.ev = null;
         return;
       end
       ev = events[queued_ordinals[cursor_position[r]]];
@@ -347,7 +367,7 @@ module tb_match;
            (ev.end_label - k) & 255,
            ev.event_num
            ));
-      walk_event[r] = null;
+      walk.ev = null;
       return;
     end
 
@@ -376,7 +396,9 @@ module tb_match;
           last_expected = 1'b0;
         end
       end
-      if (held_expected && (cycle > last_sync_cycle + 6) && (request.last != last_expected)) begin
+      // The flags are decided when the request is loaded, which can be long before it is taken
+      if (held_expected && (request_rise_cycle[r] > last_sync_cycle + 6)
+          && (request.last != last_expected)) begin
         fail(
             $sformatf(
             "region %0d bin %0d last %0d, expected %0d", r, request.bin, request.last, last_expected
@@ -388,52 +410,65 @@ module tb_match;
     end
 
     ev.requested[k][r] = 1'b1;
-    walk_intended[r] = abs_bin_of_request;
-    walk_event[r] = ev;
-    walk_index[r] = k;
+    walk.intended = abs_bin_of_request;
+    walk.ev = ev;
+    walk.index = k;
     cursor_bin[r]++;
   endtask
 
-  task automatic start_walk(int r, walk_request_t request);
+  // The location is resolved when the request is taken and then follows moves and time-outs.
+  task automatic start_walk(int r, walk_request_t request, walk_c walk);
     int age;
-    walk_active[r] = 1'b1;
-    walk_freed[r] = 1'b0;
-    walk_position[r] = 0;
-    walk_delay[r] = random_range(0, 4);
-    walk_last[r] = request.last;
-    walk_presenting[r] = 1'b0;
-    walk_source[r] = -1;
+    walk.freed = 1'b0;
+    walk.position = 0;
+    walk.last = request.last;
+    walk.source = -1;
     age = (int'(tb.bin) - int'(request.bin)) & 255;
     if (!request.held && live_now(age)) begin
-      walk_abs[r] = abs_bin - age;
+      walk.abs = abs_bin - age;
       return;
     end
     if (request.held || age >= int'(Horizon)) begin
       for (int h = 0; h < HoldDepth; h++) begin
         if (hold_valid[r][h] && hold_label[r][h] == int'(request.bin)) begin
-          walk_source[r] = h;
-          walk_abs[r] = hold_abs[r][h];
+          walk.source = h;
+          walk.abs = hold_abs[r][h];
           return;
         end
       end
     end
-    walk_freed[r] = 1'b1;
+    walk.freed = 1'b1;
   endtask
 
-  function automatic walk_beat_t next_beat(int r);
+  // Delay before the first beat of a walk that has just reached the head of its queue
+  task automatic walk_head_delay(int r, bit queued);
+    if (walker_fast) begin
+      walk_delay[r] = queued ? 0 : random_range(0, 1);
+      walk_paced[r] = chance(walker_paced_percent);
+    end else begin
+      walk_delay[r] = random_range(0, 4);
+      walk_paced[r] = 1'b0;
+      if (chance(walker_stall_percent)) begin
+        walk_delay[r] = random_range(50, 300);
+        walker_stalls++;
+      end
+    end
+  endtask
+
+  function automatic walk_beat_t next_beat(int r, walk_c walk);
     walk_beat_t beat = '0;
     bin_c content;
     bit empty;
-    empty = walk_freed[r] || !world.exists(walk_abs[r]) || !storable(walk_abs[r]);
-    if (walk_freed[r]) begin
+    empty = walk.freed || !world.exists(walk.abs) || !storable(walk.abs);
+    if (walk.freed) begin
       beat.eos = 1'b1;
       beat.status = WalkExpired;
       return beat;
     end
     if (!empty) begin
-      content = world[walk_abs[r]];
-      if (walk_position[r] < content.hits[r].size()) begin
-        beat.hit = content.hits[r][walk_position[r]];
+      content = world[walk.abs];
+      if (walk.position < content.hits[r].size()) begin
+        beat.hit = content.hits[r][walk.position];
         return beat;
       end
     end
@@ -444,27 +479,34 @@ module tb_match;
 
   task automatic walk_handshake(int r);
     walk_beat_t beat = walk_beat_next[r];
-    event_c ev = walk_event[r];
-    int k = walk_index[r];
+    walk_c walk = walks[r][0];
+    event_c ev = walk.ev;
+    int k = walk.index;
     walk_presenting[r] = 1'b0;
-    walk_position[r]++;
+    walk_beat_cycle[r] = cycle;
+    walk.position++;
     if (ev != null) begin
       if (!beat.eos) begin
-        ev.streamed[k*NumRegions+r].push_back(beat.hit);
+        if (!walk.stale) begin
+          ev.streamed[k*NumRegions+r].push_back(beat.hit);
+        end
       end else begin
-        ev.status[k][r] = beat.status;
+        ev.status[k][r] = walk.stale ? WalkExpired : beat.status;
         ev.delivered[k][r] = 1'b1;
         ev.delivered_cycle[k][r] = cycle;
-        if (beat.status == WalkExpired) begin
+        if (ev.status[k][r] == WalkExpired) begin
           expired_streams++;
         end
       end
     end
     if (beat.eos) begin
-      if (walk_source[r] >= 0 && walk_last[r]) begin
-        hold_valid[r][walk_source[r]] = 1'b0;
+      if (walk.source >= 0 && walk.last) begin
+        hold_valid[r][walk.source] = 1'b0;
       end
-      walk_active[r] = 1'b0;
+      void'(walks[r].pop_front());
+      if (walks[r].size() != 0) begin
+        walk_head_delay(r, 1'b1);
+      end
     end
   endtask
 
@@ -487,6 +529,9 @@ module tb_match;
             recent = 1'b1;
           end
         end
+      end
+      if (hold_need[r]) begin
+        hold_requests++;
       end
       if (needed && !hold_need[r]) begin
         fail($sformatf("region %0d bin %0d needed but not held", r, expiring));
@@ -527,18 +572,22 @@ module tb_match;
           hold_refusals++;
         end
       end
-      if (walk_active[r] && walk_source[r] < 0 && walk_abs[r] == expiring) begin
-        if (taken >= 0) begin
-          walk_source[r] = taken;
-        end else begin
-          walk_freed[r] = 1'b1;
+      foreach (walks[r][w]) begin
+        if (!walks[r][w].freed && walks[r][w].source < 0 && walks[r][w].abs == expiring) begin
+          if (taken >= 0) begin
+            walks[r][w].source = taken;
+          end else begin
+            walks[r][w].freed = 1'b1;
+          end
         end
       end
       for (int h = 0; h < HoldDepth; h++) begin
         if (hold_valid[r][h] && (abs_bin - hold_abs[r][h]) >= HoldAgeLimit) begin
           hold_valid[r][h] = 1'b0;
-          if (walk_active[r] && walk_source[r] == h) begin
-            walk_freed[r] = 1'b1;
+          foreach (walks[r][w]) begin
+            if (walks[r][w].source == h) begin
+              walks[r][w].freed = 1'b1;
+            end
           end
         end
       end
@@ -551,8 +600,8 @@ module tb_match;
       for (int h = 0; h < HoldDepth; h++) begin
         hold_valid[r][h] = 1'b0;
       end
-      if (walk_active[r]) begin
-        walk_freed[r] = 1'b1;
+      foreach (walks[r][w]) begin
+        walks[r][w].freed = 1'b1;
       end
     end
     foreach (queued_ordinals[q]) begin
@@ -587,6 +636,10 @@ module tb_match;
     ev.window = window_clamp(int'(cfg.window));
     ev.late_limit = int'(cfg.late_limit);
     ev.accept_cycle = cycle;
+    if (cluster_next_accept) begin
+      place_cluster(ev.abs_end - (ev.window - 1));
+      cluster_next_accept = 1'b0;
+    end
     age = (int'(tb.bin) - ev.end_label) & 255;
     for (int k = 0; k < ev.window; k++) begin
       ev.lost_accept[k] = !live_now(age + k);
@@ -745,6 +798,7 @@ module tb_match;
       end
       ParseBody: begin
         if (word.reserve) begin
+          frame_event.body_end_cycle = cycle;
           awaiting_seal.push_back(frame_event);
           parse_state = ParseHeader0;
           frame_written(frame_event);
@@ -882,21 +936,36 @@ module tb_match;
 
     // Walker handshakes
     for (int r = 0; r < NumRegions; r++) begin
+      if (walk_valid[r] && walk_ready[r]) begin
+        walk_handshake(r);
+      end
       if (walk_req_valid[r] && walk_req_ready[r]) begin
-        take_request(r, walk_req[r]);
-        start_walk(r, walk_req[r]);
-        if (walk_event[r] != null && !walk_freed[r] && walk_abs[r] != walk_intended[r]) begin
+        walk_c walk = new();
+        take_request(r, walk_req[r], walk);
+        start_walk(r, walk_req[r], walk);
+
+        // The design ages its entry one cycle behind abs_bin, as for the request decision
+        walk.stale = (walk.ev != null) && ((abs_history[1] - walk.intended >= int'(ReadAgeLimit))
+            || (!walk_req[r].held && (abs_history[1] - walk.intended >= 256)));
+        if (walk.stale) begin
+          stale_walks++;
+        end
+        if (walk.ev != null && !walk.freed && !walk.stale && walk.abs != walk.intended) begin
           fail($sformatf(
-               "region %0d request for bin %0d reached bin %0d instead of %0d",
+               "region %0d request for bin %0d reached bin %0d instead of %0d (now %0d, rise %0d)",
                r,
                walk_req[r].bin,
-               walk_abs[r],
-               walk_intended[r]
+               walk.abs,
+               walk.intended,
+               abs_history[1],
+               request_rise_cycle[r]
                ));
         end
+        walks[r].push_back(walk);
+        if (walks[r].size() == 1) begin
+          walk_head_delay(r, 1'b0);
+        end
         request_seen[r] = 1'b0;
-      end else if (walk_valid[r] && walk_ready[r]) begin
-        walk_handshake(r);
       end
     end
 
@@ -998,20 +1067,21 @@ module tb_match;
 
     // Walkers
     for (int r = 0; r < NumRegions; r++) begin
-      if (walk_active[r]) begin
-        walk_req_ready_next[r] = 1'b0;
+      walk_req_ready_next[r] = (walks[r].size() < walker_depth)
+          && (walker_fast || chance(walk_ready_percent));
+      if (walks[r].size() != 0) begin
         if (!walk_presenting[r]) begin
           if (walk_delay[r] > 0) begin
             walk_delay[r]--;
-          end else if (chance(beat_percent)) begin
-            walk_beat_next[r]  = next_beat(r);
+          end else if (walker_fast ? (!walk_paced[r] || cycle - walk_beat_cycle[r] >= 1)
+                                   : chance(beat_percent)) begin
+            walk_beat_next[r]  = next_beat(r, walks[r][0]);
             walk_presenting[r] = 1'b1;
           end
         end
         walk_valid_next[r] = walk_presenting[r];
         walk_beat_next_beat[r] = walk_presenting[r] ? walk_beat_next[r] : '0;
       end else begin
-        walk_req_ready_next[r] = chance(walk_ready_percent);
         walk_valid_next[r] = 1'b0;
         walk_beat_next_beat[r] = '0;
       end
@@ -1094,6 +1164,39 @@ module tb_match;
     end
   endtask
 
+  // 300 hits in one bin, across the boundary of regions 0 and 1 (columns 24 to 39)
+  function automatic void place_cluster(int abs);
+    bin_c content = world[abs];
+    for (int r = 0; r < 2; r++) begin
+      content.hits[r].delete();
+      for (int h = 0; h < ClusterHits / 2; h++) begin
+        buf_hit_t hit;
+        hit.col = ColW'((r == 0) ? random_range(24, 31) : random_range(0, 7));
+        hit.row = RowW'(random_range(100, 140));
+        hit.tot = TotW'(random_word());
+        content.hits[r].push_back(hit);
+      end
+    end
+  endfunction
+
+  // One event at L = 100 and W = 8 on a quiet chip, with the frame side always ready. Returns
+  // the cycles from the accept to the trailer reserve word and the hold requests meanwhile.
+  task automatic measure_event(bit cluster, int depth, output int cycles, output int holds);
+    event_c ev;
+    int holds_before;
+    walker_depth = depth;
+    cluster_next_accept = cluster;
+    holds_before = hold_requests;
+    send_accept(LatencyMax, WindowMax, 50);
+    ev = events[events.size()-1];
+    for (int guard = 0; guard < 4000 && ev.body_end_cycle < 0; guard++) begin
+      @(posedge clk);
+    end
+    cycles = (ev.body_end_cycle < 0) ? -1 : ev.body_end_cycle - ev.accept_cycle;
+    wait_bins(30);
+    holds = hold_requests - holds_before;
+  endtask
+
   task automatic drain();
     int guard = 0;
     body_stall = 1'b0;
@@ -1123,8 +1226,8 @@ module tb_match;
     epoch_quarantine.push_back(quarantine);
     world[0] = make_bin();
     for (int r = 0; r < NumRegions; r++) begin
-      walk_active[r] = 1'b0;
-      walk_event[r] = null;
+      walk_presenting[r] = 1'b0;
+      walk_beat_cycle[r] = 0;
       cursor_position[r] = 0;
       cursor_bin[r] = 0;
       request_seen[r] = 1'b0;
@@ -1277,6 +1380,69 @@ module tb_match;
       end
     end
 
+    // Walkers that queue requests, at the timing of the walker contract
+    $display("phase: queued walkers");
+    walker_fast = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      walker_depth = random_range(2, 4);
+      body_ready_percent = (round % 2 == 0) ? 100 : 40;
+      body_stall = (round == 3);
+      random_accepts(15, 4, 300);
+      body_stall = 1'b0;
+      wait_bins(random_range(0, 100));
+    end
+    hits_mean = 0;
+    cluster_percent = 40;
+    random_accepts(20, 4, 200);
+    hits_mean = 2;
+    cluster_percent = 3;
+
+    // Walkers that stall for long spells while holding queued requests
+    $display("phase: stalling walkers");
+    walker_fast = 1'b0;
+    walker_depth = 3;
+    walker_stall_percent = 4;
+    body_ready_percent = 70;
+    random_accepts(30, 4, 300);
+    send_sync();
+    random_accepts(10, 4, 100);
+    walker_stall_percent = 0;
+
+    drain();
+    repeat (20) @(posedge clk);
+
+    // Extraction time on a quiet chip, with the contract walker and one taking a request only
+    // when idle
+    $display("phase: measurement");
+    walker_fast = 1'b1;
+    walker_paced_percent = 0;
+    hits_mean = 0;
+    cluster_percent = 0;
+    truncated_percent = 0;
+    late_percent = 0;
+    body_ready_percent = 100;
+    seal_ready_percent = 100;
+    wait_bins(LatencyMax + WindowMax + 4);
+    begin
+      int empty_cycles[2];
+      int empty_holds[2];
+      int cluster_cycles[2];
+      int cluster_holds[2];
+      for (int depth = 2; depth >= 1; depth--) begin
+        measure_event(1'b0, depth, empty_cycles[depth-1], empty_holds[depth-1]);
+        measure_event(1'b1, depth, cluster_cycles[depth-1], cluster_holds[depth-1]);
+        $display("measure: walker depth %0d, L = %0d, W = %0d: empty event %0d cycles from accept to last body word (%0d hold requests), %0d-hit cluster event %0d cycles (%0d hold requests)",
+                 depth, LatencyMax, WindowMax, empty_cycles[depth-1], empty_holds[depth-1],
+                 ClusterHits, cluster_cycles[depth-1], cluster_holds[depth-1]);
+      end
+      if (empty_cycles[1] < 0 || empty_cycles[1] > int'(EmptyEventLimit) || empty_holds[1] != 0) begin
+        fail($sformatf("empty event took %0d cycles and %0d hold requests, limit %0d cycles",
+                       empty_cycles[1], empty_holds[1], EmptyEventLimit));
+      end
+      if (cluster_cycles[1] < 0 || cluster_cycles[0] < 0 || empty_cycles[0] < 0) begin
+        fail("a measured event left no frame");
+      end
+    end
     drain();
     repeat (20) @(posedge clk);
 
@@ -1292,7 +1458,8 @@ module tb_match;
       fail($sformatf("%0d skipped pulses for %0d skipped frames", skipped_pulses, frames_skipped));
     end
     if (held_reads == 0 || repeat_frames == 0 || queue_owned_repeats == 0
-        || expired_streams == 0 || hold_refusals == 0 || spare_holds > 50) begin
+        || expired_streams == 0 || hold_refusals == 0 || spare_holds > 50 || stale_walks == 0
+        || walker_stalls == 0) begin
       fail($sformatf(
            "scenario not reached: held %0d repeats %0d/%0d expired %0d refused %0d",
            held_reads,
@@ -1306,7 +1473,8 @@ module tb_match;
              frames_sealed, frames_skipped, repeat_frames, hits_checked);
     $display("held reads %0d holds %0d refused %0d spare %0d expired streams %0d", held_reads,
              holds_taken, hold_refusals, spare_holds, expired_streams);
-    $display("truncated bins %0d late bins %0d", truncated_bins, late_bins);
+    $display("truncated bins %0d late bins %0d stale walks %0d walker stalls %0d", truncated_bins,
+             late_bins, stale_walks, walker_stalls);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_match: %0d errors", errors);
     end
