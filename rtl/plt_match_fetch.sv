@@ -5,7 +5,7 @@ module plt_match_fetch
   import plt_pkg::*;
 #(
     parameter int unsigned AgeW = 9,
-    parameter int unsigned FifoDepth = 4
+    parameter int unsigned FifoDepth = WindowMax
 ) (
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
@@ -38,9 +38,9 @@ module plt_match_fetch
   localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
 
   // A prefetched request can wait in front of a busy walker for any time, and its label and
-  // held flag are fixed when it is loaded. A stream whose request was taken at the read-age
-  // limit, or not held at a whole label wrap, may belong to a newer bin, so it is dropped and
-  // ends expired.
+  // held flag are fixed when it is loaded. A stream whose request was taken after a sync, at the
+  // read-age limit, or not held at a whole label wrap may belong to a newer bin, so it is
+  // dropped and ends expired.
   localparam int unsigned LabelWrap = 1 << BinW;
 
   localparam walk_beat_t ExpiredBeat = '{eos: 1'b1, status: WalkExpired, hit: '0};
@@ -132,7 +132,8 @@ module plt_match_fetch
           delivered_q[end_index] <= 1'b1;
         end
         if (request_taken) begin
-          discard_q[request_index_q] <= (taken_age >= BinAgeW'(ReadAgeLimit))
+          discard_q[request_index_q] <= lost_i[request_index_q]
+              || (taken_age >= BinAgeW'(ReadAgeLimit))
               || (!request_data_q.held && (taken_age >= BinAgeW'(LabelWrap)));
         end
         if (load) begin

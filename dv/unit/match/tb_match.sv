@@ -945,7 +945,8 @@ module tb_match;
         start_walk(r, walk_req[r], walk);
 
         // The design ages its entry one cycle behind abs_bin, as for the request decision
-        walk.stale = (walk.ev != null) && ((abs_history[1] - walk.intended >= int'(ReadAgeLimit))
+        walk.stale = (walk.ev != null) && (walk.ev.lost_sync[walk.index]
+            || (abs_history[1] - walk.intended >= int'(ReadAgeLimit))
             || (!walk_req[r].held && (abs_history[1] - walk.intended >= 256)));
         if (walk.stale) begin
           stale_walks++;
