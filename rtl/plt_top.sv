@@ -75,6 +75,7 @@ module plt_top
 
   accept_t accept;
   logic queue_high;
+  logic accept_room;
   logic [QueueLevelW-1:0] queue_level;
   logic [NumSlots-1:0] coverage;
   logic body_valid;
@@ -98,6 +99,7 @@ module plt_top
   logic census_log_pop;
   logic [GlobalColW-1:0] census_col;
   logic census_log_overflow;
+  logic [CensusDropW-1:0] census_drops;
   logic ecc_double;
   logic [RegionW+MaskAddrW-1:0] ecc_double_addr;
   logic [NumRegions-1:0] col_reload;
@@ -184,6 +186,7 @@ module plt_top
       .ext_busy_i   (ext_busy_i),
       .derand_high_i(derand_high),
       .queue_high_i (queue_high),
+      .accept_room_i(accept_room),
       .busy_o       (busy_o),
       .accept_int_o (accept),
       .throttled_o  (throttled),
@@ -200,6 +203,7 @@ module plt_top
       .accept_i        (accept),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
+      .accept_room_o   (accept_room),
       .hold_need_o     (hold_need),
       .expire_late_i   (expire_late),
       .walk_req_valid_o(walk_req_valid),
@@ -262,6 +266,7 @@ module plt_top
       .census_log_pop_i     (census_log_pop),
       .census_col_o         (census_col),
       .census_log_overflow_o(census_log_overflow),
+      .census_drops_o       (census_drops),
       .ecc_double_o         (ecc_double),
       .ecc_double_addr_o    (ecc_double_addr),
       .col_reload_o         (col_reload),
@@ -290,6 +295,7 @@ module plt_top
   assign status.init_done = init_done;
   assign status.census_col = census_col;
   assign status.census_log_overflow = census_log_overflow;
+  assign status.census_drops = census_drops;
   assign status.ecc_double = ecc_double;
   assign status.ecc_double_addr = ecc_double_addr;
 
