@@ -138,6 +138,7 @@ module plt_buf
   logic move;
   logic [HoldW-1:0] move_index;
   logic expire_free;
+  logic expire_done;
   list_t timeout_list;
 
   assign expire_list = slot_q[expire_slot].list;
@@ -168,7 +169,9 @@ module plt_buf
     end
   end
 
-  assign move = tb_i.tick && hold_need_i && (hold_open != '0);
+  // A bin whose last reader has issued every read is freed whatever hold_need_i says, because
+  // hold_need_i lags the end of a stream by a few cycles.
+  assign move = tb_i.tick && hold_need_i && !expire_done && (hold_open != '0);
   assign expire_free = tb_i.tick && !move;
 
   // WALKER
@@ -234,6 +237,7 @@ module plt_buf
       .move_i          (move),
       .move_index_i    (move_index),
       .timeout_i       (timeout),
+      .expire_done_o   (expire_done),
       .release_o       (release_req),
       .release_index_o (release_index),
       .location_valid_o(location_valid),
@@ -563,7 +567,8 @@ module plt_buf
   `PLT_ASSERT_KNOWN(status_known, status_o.valid)
   `PLT_ASSERT_KNOWN(expire_late_known, expire_late_o)
   `PLT_COVER(hold_moved, move)
-  `PLT_COVER(hold_table_full, tb_i.tick && hold_need_i && !move)
+  `PLT_COVER(hold_table_full, tb_i.tick && hold_need_i && !expire_done && !move)
+  `PLT_COVER(hold_saved_after_read, tb_i.tick && hold_need_i && expire_done)
   `PLT_COVER(hold_timed_out, timeout != '0)
   `PLT_COVER(append_overflow, append_i.valid && append_result == AppendOverflow)
 `endif

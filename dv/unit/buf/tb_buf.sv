@@ -16,24 +16,26 @@ module tb_buf;
   end
 
   buf_env #(
-      .Depth (256),
-      .Slots (128),
-      .Holds (8),
-      .Seed  (11),
-      .Cycles(300000),
-      .Name  ("full")
+      .Depth  (256),
+      .Slots  (128),
+      .Holds  (8),
+      .Seed   (11),
+      .Cycles (300000),
+      .Figures(1'b1),
+      .Name   ("full")
   ) u_full (
       .clk_i (clk),
       .done_o(full_done)
   );
 
   buf_env #(
-      .Depth (16),
-      .Slots (8),
-      .Holds (2),
-      .Seed  (23),
-      .Cycles(300000),
-      .Name  ("small")
+      .Depth  (16),
+      .Slots  (8),
+      .Holds  (2),
+      .Seed   (23),
+      .Cycles (300000),
+      .Figures(1'b0),
+      .Name   ("small")
   ) u_small (
       .clk_i (clk),
       .done_o(small_done)
