@@ -20,6 +20,7 @@ module tb_apb
 
   longint accesses;
   longint waits;
+  int last_waited;
 
   initial begin
     paddr_o = '0;
@@ -31,16 +32,18 @@ module tb_apb
     pprot_o = '0;
   end
 
-  // The setup phase is the cycle in which the task is called, at a falling edge.
-  task automatic access (input bit write, input logic [ApbAddrW-1:0] addr,
-                         input logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata,
-                         output bit error);
-    int waited = 0;
+  // The setup phase is the cycle in which the task is called, at a falling edge. A chained transfer
+  // leaves psel_o high so that the next one starts without an idle cycle.
+  task automatic transfer(input bit write, input logic [ApbAddrW-1:0] addr,
+                          input logic [ApbDataW-1:0] wdata, input logic [3:0] strobe,
+                          input logic [2:0] prot, input bit chained,
+                          output logic [ApbDataW-1:0] rdata, output bit error, output int waited);
+    waited = 0;
     paddr_o = addr;
     pwrite_o = write;
     pwdata_o = write ? wdata : '0;
-    pstrb_o = write ? 4'hF : 4'h0;
-    pprot_o = '0;
+    pstrb_o = write ? strobe : 4'h0;
+    pprot_o = prot;
     psel_o = 1'b1;
     penable_o = 1'b0;
     @(negedge clk_i);
@@ -54,10 +57,18 @@ module tb_apb
     rdata = prdata_i;
     error = pslverr_i;
     @(negedge clk_i);
-    psel_o = 1'b0;
     penable_o = 1'b0;
+    if (!chained) psel_o = 1'b0;
     accesses++;
     waits += waited;
+    last_waited = waited;
+  endtask
+
+  task automatic access (input bit write, input logic [ApbAddrW-1:0] addr,
+                         input logic [ApbDataW-1:0] wdata, output logic [ApbDataW-1:0] rdata,
+                         output bit error);
+    int waited;
+    transfer(write, addr, wdata, 4'hF, 3'b000, 1'b0, rdata, error, waited);
   endtask
 
   task automatic write(input logic [ApbAddrW-1:0] addr, input logic [ApbDataW-1:0] data,

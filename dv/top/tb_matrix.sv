@@ -69,6 +69,8 @@ module tb_matrix
   real cluster_spread_col = 32.0;
   real cluster_spread_row = 16.0;
   hot_pixel_t hot[$];
+  hot_pixel_t noisy[$];  // one shared rate for the whole set
+  real noisy_rate;  // per cycle, whole set
   int cluster_requests[$];  // size, col, row in triples
 
   // PIXELS AND PORTS
@@ -84,6 +86,13 @@ module tb_matrix
   longint golden_changed[NumRegions][RegionCols];
   logic [NumRows-1:0] shadow[NumRegions];
   longint col_or_until[NumCols];
+
+  // GOLDEN CHANGES MADE BY THE CHIP
+  // The census and the double-error rewrite change the golden mask at a time the testbench cannot see,
+  // so the first update that loads such a value into the column is taken as the new golden value.
+  bit census_adopt;  // an update may add masked pixels
+  int census_masked[$];  // col * 256 + row, in the order seen
+  logic [NumRows-1:0] rewrite_allowed[int];  // keyed by global column
 
   // CHAIN CHECK STATE
   bit in_step[NumRegions];
@@ -138,10 +147,34 @@ module tb_matrix
     hot.push_back(pixel);
   endfunction
 
+  // Picks count distinct noisy pixels, each firing at hits_per_second.
+  function automatic void add_noisy_pixels(int count, real hits_per_second);
+    bit taken[int];
+    while (taken.size() < count) begin
+      hot_pixel_t pixel;
+      pixel.col  = rng.below(NumCols);
+      pixel.row  = rng.below(NumRows);
+      pixel.rate = hits_per_second / CyclesPerSecond;
+      if (taken.exists(pixel.col * NumRows + pixel.row)) continue;
+      taken[pixel.col*NumRows+pixel.row] = 1'b1;
+      noisy.push_back(pixel);
+    end
+    noisy_rate = real'(count) * hits_per_second / CyclesPerSecond;
+  endfunction
+
   function automatic void quiet();
     background_rate = 0.0;
     upset_rate = 0.0;
     hot.delete();
+    noisy_rate = 0.0;
+  endfunction
+
+  function automatic void allow_rewrite(int col, logic [NumRows-1:0] value);
+    rewrite_allowed[col] = value;
+  endfunction
+
+  function automatic logic [NumRows-1:0] golden_column(int col);
+    return golden[col/RegionCols][col%RegionCols];
   endfunction
 
   function automatic void cluster(int size, int col, int row);
@@ -181,6 +214,13 @@ module tb_matrix
     golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
     golden_changed[col/RegionCols][col%RegionCols] = cycle;
     golden[col/RegionCols][col%RegionCols][row] = value;
+  endfunction
+
+  // Sets 32 rows of a column at once, so that a step already under way may still load the old column.
+  function automatic void set_golden_word(int col, int word, logic [31:0] value);
+    golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
+    golden_changed[col/RegionCols][col%RegionCols] = cycle;
+    golden[col/RegionCols][col%RegionCols][32*word+:32] = value;
   endfunction
 
   function automatic void clear_golden();
@@ -267,6 +307,26 @@ module tb_matrix
     return best;
   endfunction
 
+  // Takes an unexpected update as a golden change by the chip where that is allowed.
+  function automatic void adopt_golden(int region, int col);
+    int global_col = region * RegionCols + col;
+    logic [NumRows-1:0] added = shadow[region] & ~golden[region][col];
+    logic [NumRows-1:0] removed = golden[region][col] & ~shadow[region];
+    if (rewrite_allowed.exists(global_col) && shadow[region] == rewrite_allowed[global_col]) begin
+      rewrite_allowed.delete(global_col);
+    end else if (census_adopt && removed == 0) begin
+      for (int row = 0; row < NumRows; row++)
+      if (added[row]) census_masked.push_back(global_col * NumRows + row);
+    end else begin
+      fail("chain", cycle - 1, $sformatf(
+           "region %0d column %0d loaded with a value that is not golden", region, col));
+      return;
+    end
+    golden_before[region][col] = golden[region][col];
+    golden_changed[region][col] = cycle;
+    golden[region][col] = shadow[region];
+  endfunction
+
   // CLOCKED BEHAVIOUR
   always @(posedge clk_i) begin
     cycle++;
@@ -282,6 +342,13 @@ module tb_matrix
     end
     foreach (hot[i])
     if (rng.chance(hot[i].rate)) fire(hot[i].col, hot[i].row, int'(bin_gray_i), cycle - 1, 1'b1);
+    if (noisy_rate > 0.0) begin
+      automatic int count = rng.poisson(noisy_rate);
+      repeat (count) begin
+        automatic hot_pixel_t pixel = noisy[rng.below(noisy.size())];
+        fire(pixel.col, pixel.row, int'(bin_gray_i), cycle - 1, 1'b1);
+      end
+    end
     while (cluster_requests.size() >= 3) begin
       automatic int size = cluster_requests.pop_front();
       automatic int col = cluster_requests.pop_front();
@@ -365,8 +432,7 @@ module tb_matrix
         // A step that began before a host write to its column still carries the old golden value.
         if (shadow[r] != golden[r][col] &&
             !(shadow[r] == golden_before[r][col] && cycle - golden_changed[r][col] < StepLimit))
-          fail("chain", cycle - 1, $sformatf(
-               "region %0d column %0d loaded with a value that is not golden", r, col));
+          adopt_golden(r, col);
         latch[r][col] = shadow[r];
         in_step[r] = 1'b0;
       end

@@ -773,6 +773,8 @@ package tb_top_pkg;
         end
       end
 
+      census_may_mask(h, key);
+
       alive = live(h.bin_abs, h.age);
       if (alive == AnswerNo) begin
         h.fate = FateBeyond;
@@ -825,6 +827,21 @@ package tb_top_pkg;
       b.stored_high[h.region]++;
       b.candidates++;
       bounds_dirty = 1'b1;
+    endfunction
+
+    // CENSUS
+    // The census masks a pixel at a time the ports do not show, so every hit of a pixel it may mask
+    // is allowed to be dropped as masked.
+    bit census_open[int];  // keyed by col * 256 + row
+
+    function void allow_census_mask(int col, int row);
+      census_open[col*RowCount+row] = 1'b1;
+    endfunction
+
+    function void census_may_mask(tb_hit h, int key);
+      if (!census_open.exists(key) || h.maybe_masked) return;
+      h.maybe_masked = 1'b1;
+      counted_maybe_masked++;
     endfunction
 
     function void overflow_trace(tb_hit h);
