@@ -71,7 +71,7 @@ module tb_matrix
   hot_pixel_t hot[$];
   hot_pixel_t noisy[$];  // one shared rate for the whole set
   real noisy_rate;  // per cycle, whole set
-  int cluster_requests[$];  // size, col, row in triples
+  int cluster_requests[$];  // size, col, row and the spreads in thousandths
 
   // PIXELS AND PORTS
   pixel_hit_t pool[NumRegions][$];
@@ -177,10 +177,13 @@ module tb_matrix
     return golden[col/RegionCols][col%RegionCols];
   endfunction
 
-  function automatic void cluster(int size, int col, int row);
+  function automatic void cluster(int size, int col, int row, real spread_col = cluster_spread_col,
+                                  real spread_row = cluster_spread_row);
     cluster_requests.push_back(size);
     cluster_requests.push_back(col);
     cluster_requests.push_back(row);
+    cluster_requests.push_back(int'(spread_col * 1000.0));
+    cluster_requests.push_back(int'(spread_row * 1000.0));
   endfunction
 
   // A directed hit is shown from cycle at. An exact one must also transfer then, and the test keeps
@@ -281,12 +284,13 @@ module tb_matrix
     if (col_or_until[col] < when + width) col_or_until[col] = when + width;
   endfunction
 
-  function automatic void make_cluster(int size, int center_col, int center_row);
+  function automatic void make_cluster(int size, int center_col, int center_row, real spread_col,
+                                       real spread_row);
     bit taken[int];
     int tries = 0;
     while (taken.size() < size && tries < 20 * size) begin
-      int col = center_col + int'($floor(cluster_spread_col * rng.gaussian() + 0.5));
-      int row = center_row + int'($floor(cluster_spread_row * rng.gaussian() + 0.5));
+      int col = center_col + int'($floor(spread_col * rng.gaussian() + 0.5));
+      int row = center_row + int'($floor(spread_row * rng.gaussian() + 0.5));
       tries++;
       if (col < 0 || col >= NumCols || row < 0 || row >= NumRows || taken.exists(
               col * NumRows + row
@@ -349,11 +353,13 @@ module tb_matrix
         fire(pixel.col, pixel.row, int'(bin_gray_i), cycle - 1, 1'b1);
       end
     end
-    while (cluster_requests.size() >= 3) begin
-      automatic int size = cluster_requests.pop_front();
-      automatic int col = cluster_requests.pop_front();
-      automatic int row = cluster_requests.pop_front();
-      make_cluster(size, col, row);
+    while (cluster_requests.size() >= 5) begin
+      automatic int  size = cluster_requests.pop_front();
+      automatic int  col = cluster_requests.pop_front();
+      automatic int  row = cluster_requests.pop_front();
+      automatic real spread_col = real'(cluster_requests.pop_front()) / 1000.0;
+      automatic real spread_row = real'(cluster_requests.pop_front()) / 1000.0;
+      make_cluster(size, col, row, spread_col, spread_row);
     end
 
     // region ports

@@ -1296,7 +1296,9 @@
       bit closed = k + 1 < census_bounds.size();
       longint end_early = closed ? census_bounds[k+1].early : census_bounds[k].early + BinCycles * dwell;
       longint end_late = closed ? census_bounds[k+1].late : Never;
-      longint sure_from = census_bounds[k].first ? Never : census_bounds[k].late + 16;
+      // The first dwell may have started before the enable, and the last one may not have ended, so
+      // neither can prove that a pixel must be masked.
+      longint sure_from = census_bounds[k].first || !closed ? Never : census_bounds[k].late + 16;
       longint sure_to = end_early - lag;
       longint may_from = census_bounds[k].early - 16;
       int sure[int];
@@ -1360,29 +1362,60 @@
   endtask
 
   // CENSUS UNDER TARGET-1 TRAFFIC
-  // Some clusters are aimed at the watched column, half of them inside a trigger window.
-  task automatic census_traffic(longint length);
-    localparam real AimedShare = 0.3;
+  // On top of the target-1 mix, each dwell gets three narrow 100-hit clusters on one spot of the
+  // watched column inside trigger windows, which must not count, and one outside.
+  task automatic census_traffic(longint length, int dwell);
+    localparam real Correlated = 0.25;
+    localparam real TriggerRate = 2.0e4;
     localparam real ClusterRate = 5.0e3;
-    real cluster_triggers = ClusterRate * (AimedShare * 0.5 + (1.0 - AimedShare) * 0.25);
-    real trigger_per_cycle = (2.0e4 - cluster_triggers) / CyclesPerSecond;
+    real trigger_per_cycle = TriggerRate * (1.0 - Correlated) / CyclesPerSecond;
     real cluster_per_cycle = ClusterRate / CyclesPerSecond;
+    real correlated_share = Correlated * TriggerRate / ClusterRate;
     longint stop = current() + length;
+    longint dwell_cycles = BinCycles * dwell;
+    longint dwell_start = current();
+    int watched = census_watched;
+    int spot_row = rng.range(16, NumRows - 17);
+    int aimed_inside = 0;
+    int aimed_outside = 0;
     while (current() < stop) begin
+      longint into;
+      longint cluster_abs;
+      int cluster_phase;
       @(negedge clk);
+      if (census_watched != watched) begin
+        watched = census_watched;
+        dwell_start = current();
+        spot_row = rng.range(16, NumRows - 17);
+      end
+      into = current() - dwell_start;
+      model.predict(current() + 1, cluster_abs, cluster_phase);
+
+      // TARGET-1 MIX
       if (rng.chance(trigger_per_cycle)) plan_accept(current() + 1);
       if (rng.chance(cluster_per_cycle)) begin
-        longint cluster_abs;
-        int cluster_phase;
-        bit aimed = rng.chance(AimedShare);
-        model.predict(current() + 1, cluster_abs, cluster_phase);
-        u_matrix.cluster(300, aimed ? census_watched : rng.below(NumCols), rng.below(NumRows));
-        if (rng.chance(aimed ? 0.5 : 0.25)) begin
+        u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
+        if (rng.chance(correlated_share)) begin
           longint accept_abs = cluster_abs + rng.below(model.window) + model.latency;
           plan_accept_in_bin(accept_abs, rng.below(BinCycles));
         end
       end
+
+      // CLUSTERS ON THE WATCHED COLUMN
+      if (into == dwell_cycles / 10 || into == dwell_cycles / 5 || into == 3 * dwell_cycles / 10)
+      begin
+        longint accept_abs = cluster_abs + rng.below(model.window) + model.latency;
+        u_matrix.cluster(100, watched, spot_row, 1.5, 6.0);
+        plan_accept_in_bin(accept_abs, rng.below(BinCycles));
+        aimed_inside++;
+      end
+      if (into == 3 * dwell_cycles / 5) begin
+        u_matrix.cluster(100, watched, (spot_row + NumRows / 2) % NumRows, 1.5, 6.0);
+        aimed_outside++;
+      end
     end
+    $display("  census: %0d clusters on the watched column inside windows, %0d outside",
+             aimed_inside, aimed_outside);
   endtask
 
   task automatic test_census_top(longint length);
@@ -1406,7 +1439,7 @@
     apb_write(IrqEnableAddr, 32'h0000_0006);
     wait_live();
     census_start(dwells, 200);
-    census_traffic(length);
+    census_traffic(length, Dwell);
     census_stop();
     drain();
     if (u_matrix.readout_slow != 0)
