@@ -81,7 +81,7 @@
     apb_read(counter_addr(which), value);
   endtask
 
-  // Compares the change of every counter since baseline with the expected change. A negative
+  // Compares the change of every counter since the baseline with the expected change. A negative
   // expectation leaves that counter unchecked.
   task automatic expect_counters(string what, logic [ApbDataW-1:0] baseline[NumCounters],
                                  longint expected[NumCounters]);
@@ -618,7 +618,7 @@
     expect_irq("hit_overflow cleared");
 
     // ACCEPTS, SKIPPED ACCEPTS AND THE QUEUE LEVEL
-    // Twenty accepts in 120 cycles fill the 16 entries long baseline the first frame is sealed.
+    // Twenty accepts in 120 cycles fill the 16 entries long before the first frame is sealed.
     read_counters(baseline);
     at = current() + 10;
     for (int i = 0; i < 20; i++) plan_accept(at + 6 * i);
@@ -663,7 +663,7 @@
     if (status.busy) fail("status", model.now, "STATUS.busy set after the drain");
 
     // CLEAR RACING EVENTS
-    // Hits in every cycle while the counter is cleared. Events of the clear cycle and the two baseline
+    // Hits in every cycle while the counter is cleared. Events of the clear cycle and the two before
     // it must be counted after the clear, so only a few hits around it are open.
     begin
       longint transfer_at[80];
@@ -999,7 +999,7 @@
 
     // AN UPSET AROUND A WRITE
     // The write changes the latency byte alone. The upset hits the latency or the late limit of
-    // one copy in the cycle baseline, of, or after the write edge.
+    // one copy in the cycle before, of, or after the write edge.
     for (int offset = -1; offset <= 1; offset++)
       for (int copy = 0; copy < 3; copy++)
         for (int same = 0; same < 2; same++) begin
@@ -1043,7 +1043,7 @@
 
     // STICKY BIT AGAINST ITS CLEAR
     // The upset is forced at a falling edge offset cycles from the setup phase of the W1C write. A
-    // source well baseline the clear is cleared, a source in the clear cycle or later keeps the bit.
+    // source well before the clear is cleared, a source in the clear cycle or later keeps the bit.
     for (int offset = -6; offset <= 2; offset++) begin
       logic [ApbDataW-1:0] unused;
       if (offset < 0) begin
@@ -1225,7 +1225,7 @@
 
   // Judges every watched column. A pixel with more than the threshold of hits that were surely counted
   // must be masked, and a pixel whose countable hits cannot exceed the threshold must not be. Counting
-  // waits L + W bins after a hit's bin, so the sure part of a dwell ends that long baseline the dwell.
+  // waits L + W bins after a hit's bin, so the sure part of a dwell ends that long before the dwell.
   task automatic census_judge(int dwell, int threshold, ref bit must_mask[int],
                               ref bit must_not[int], output int masked_count);
     localparam longint Never = 64'h3FFF_FFFF_FFFF_FFFF;
