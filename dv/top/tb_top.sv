@@ -191,6 +191,7 @@ module tb_top;
   always @(posedge clk) begin
     if (model != null && model.now >= cycle_limit) begin
       model.report(test_name);
+    report_probe();
       $fatal(1, "FAIL %s: watchdog after %0d cycles, %0d events without frame", test_name,
              model.now, model.pending.size());
     end
@@ -1194,6 +1195,52 @@ module tb_top;
       fail("target", model.now, $sformatf(
            "%.4f%% of in-window hits in frames, target 99.9%%", 100.0 * model.target_fraction()));
   endtask
+
+  // EXTRACTION PROBE
+  // Times each event from its accept inside the chip to its trailer reserve word, the last word that
+  // plt_match writes for its body, and tracks the hold entries in use over all regions. Skipped accepts
+  // write no reserve word, so timing stops at the first one.
+  longint probe_accepts[$];
+  longint probe_latency[$];
+  int probe_holds;
+  int probe_holds_peak;
+  bit probe_skipped;
+  int unsigned region_holds[NumRegions];
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_hold_probe
+    assign region_holds[r] = $countones(u_dut.g_region[r].u_buf.hold_valid);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      probe_accepts.delete();
+    end else begin
+      int holds = 0;
+      foreach (region_holds[r]) holds += region_holds[r];
+      probe_holds = holds;
+      if (holds > probe_holds_peak) probe_holds_peak = holds;
+      if (u_dut.skipped) probe_skipped = 1'b1;
+      if (u_dut.accept.valid) probe_accepts.push_back(model.now);
+      if (u_dut.body_valid && u_dut.body_ready && u_dut.body.reserve && probe_accepts.size() > 0)
+        probe_latency.push_back(model.now - probe_accepts.pop_front());
+    end
+  end
+
+  function automatic void report_probe();
+    longint low = 0;
+    longint high = 0;
+    foreach (probe_latency[i]) begin
+      if (i == 0 || probe_latency[i] < low) low = probe_latency[i];
+      if (probe_latency[i] > high) high = probe_latency[i];
+    end
+    if (probe_skipped)
+      $display("  extraction: not timed, accepts were skipped; hold entries in use peaked at %0d",
+               probe_holds_peak);
+    else
+      $display(
+          "  extraction: %0d events, accept to last body word %0d to %0d cycles; hold entries in use peaked at %0d",
+          probe_latency.size(), low, high, probe_holds_peak);
+  endfunction
 
   // FURTHER TESTS
   `include "tests_trigger.svh"

@@ -605,6 +605,42 @@
     if (burst_accepts < 20) fail("test", model.now, $sformatf("only %0d accepts", burst_accepts));
   endtask
 
+  // EXTRACTION TIMING
+  // One empty event and one event with a 300-hit cluster in its oldest window bin, at L = 100 and
+  // W = 8 on a quiet chip with the link always ready.
+  task automatic test_extract_timing();
+    longint base;
+    int empty_holds;
+    u_serdes.set_ready(100, 0);
+    wait_open();
+    set_trigger(100, 8, 50);
+    wait_live();
+
+    base = model.abs_bin + 4;
+    probe_holds_peak = 0;
+    plan_accept_in_bin(base + model.latency, 3);
+    drain();
+    empty_holds = probe_holds_peak;
+
+    base = model.abs_bin + 4;
+    until_bin(base);
+    u_matrix.cluster(300, rng.range(40, 215), rng.range(40, 215));
+    plan_accept_in_bin(base + model.latency + model.window - 1, 3);
+    drain();
+
+    if (probe_latency.size() != 2) begin
+      fail("test", model.now, $sformatf("%0d events timed, expected 2", probe_latency.size()));
+      return;
+    end
+    $display("  extraction at L = 100, W = 8: empty event %0d cycles (%0d hold entries), cluster event %0d cycles (%0d hits)",
+             probe_latency[0], empty_holds, probe_latency[1], model.frame_hits);
+    if (probe_latency[0] > 100)
+      fail("test", model.now, $sformatf(
+           "empty W = 8 event took %0d cycles, the design figure is 100", probe_latency[0]));
+    if (empty_holds != 0)
+      fail("test", model.now, $sformatf("empty event used %0d hold entries", empty_holds));
+  endtask
+
   task automatic run_trigger_test(string name, longint length, output bit found);
     found = 1'b1;
     case (name)
@@ -617,6 +653,7 @@
       "skip_sync": test_skip_sync();
       "mode_change": test_mode_change();
       "burst_l100_w8": test_burst_l100_w8(length);
+      "extract_timing": test_extract_timing();
       default: found = 1'b0;
     endcase
   endtask
