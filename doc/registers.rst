@@ -239,6 +239,11 @@ every copy is reloaded with the majority in every cycle. An upset of one copy is
 after it appears and never reaches ``cfg_o``. Each cycle in which the copies disagree adds one to
 ``CNT_TMR`` and sets ``IRQ_STATUS.tmr``, however many bits differ.
 
+Each copy has its own voter, and ``cfg_o`` and the read data come from the voter of copy 0. A glitch in
+that voter therefore shows on ``cfg_o`` and on a read in the cycle in which it occurs, and it is
+corrected and counted one cycle later. On a write, each copy takes the bytes and fields that the write
+leaves alone from its own voter.
+
 If two copies of one bit are upset in the same cycle, the majority takes the upset value and all three
 copies adopt it. The event is counted like a single upset, so software that cares should read the
 configuration back after a ``tmr`` interrupt and rewrite it.
