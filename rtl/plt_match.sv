@@ -118,6 +118,9 @@ module plt_match
   logic [QueueDepth-1:0][RepeatW-1:0] repeat_q, repeat_d;
   logic [QueueIdxW-1:0] head_q, tail_q, fetch_q, write_q;
   logic [QueueLevelW-1:0] count_q;
+  logic draining_q;  // sealed entry whose repeated frames are still being written
+  logic seal_written;
+  logic release_entry;
   logic queue_full;
   logic alloc_entry;
   logic alloc_skip;
@@ -401,7 +404,25 @@ module plt_match
       if (item_done && !item_done_skip) begin
         write_q <= write_q + 1'b1;
       end
-      count_q <= count_q + QueueLevelW'(alloc_entry) - QueueLevelW'(seal_done);
+      count_q <= count_q + QueueLevelW'(alloc_entry) - QueueLevelW'(release_entry);
+    end
+  end
+
+  // RELEASE
+  // A trailer is sealed once its reserve is written, but the writer can still be on the repeated
+  // frames of that entry. The slot is released only when both are done, so a new accept cannot take
+  // it while the writer still owns it.
+  assign seal_written = written_q[head_q] || (item_done && !item_done_skip && (write_q == head_q));
+  assign release_entry = (seal_done && seal_written)
+      || (draining_q && item_done && !item_done_skip);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      draining_q <= 1'b0;
+    end else if (seal_done && !seal_written) begin
+      draining_q <= 1'b1;
+    end else if (item_done && !item_done_skip) begin
+      draining_q <= 1'b0;
     end
   end
 
@@ -732,6 +753,7 @@ module plt_match
   // ASSERTIONS
   logic frame_open_q;
   logic body_header0;
+  logic write_owned_q;  // writer inside the entry at write_q
 
   assign body_header = header0_t'(body_o.data);
 
@@ -748,8 +770,23 @@ module plt_match
     end
   end
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_owned_q <= 1'b0;
+    end else if (item_done) begin
+      write_owned_q <= 1'b0;
+    end else if (item_valid && !item_skip) begin
+      write_owned_q <= 1'b1;
+    end
+  end
+
   `PLT_ASSERT(queue_count_bound, count_q <= QueueLevelW'(QueueDepth))
-  `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q))
+  `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q) + 32'(draining_q))
+  `PLT_ASSERT(
+      slot_kept_while_writing,
+      alloc_entry |-> !((write_owned_q || (item_valid && !item_skip)) && (tail_q == write_q)))
+  `PLT_ASSERT(drain_is_write_entry, seal_done && !seal_written |-> write_q == head_q)
+  `PLT_ASSERT(draining_owned, draining_q |-> write_owned_q && !valid_q[write_q])
   `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(RecordDepth))
   `PLT_ASSERT(every_accept_held, alloc_repeat |-> repeat_ok)
   `PLT_ASSERT(reserves_within_queue, reserved_q <= count_q)

@@ -6,6 +6,8 @@ module tb_match;
   localparam int unsigned StallBins = 300;
   localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
   localparam int unsigned MaxErrors = 20;
+  // The writer can finish an item while this many of its words still wait for the body port.
+  localparam int unsigned DrainSlack = 6;
 
   typedef enum int {
     KindQueued,
@@ -164,6 +166,9 @@ module tb_match;
   int queued_ordinals[$];
   int event_count = 0;
   int queue_model = 0;  // entries as the DUT sees them, one cycle late
+  int drain_ordinal = -1;  // queued event whose repeated frames are on their way
+  int drain_words = 0;  // words of those frames not yet seen on the body port
+  bit drain_sealed = 1'b0;
   int records_open = 0;  // skip records not yet fully on the body port
   bit youngest_is_record = 1'b0;
   int youngest_ordinal = -1;
@@ -717,6 +722,12 @@ module tb_match;
     header0 = header0_t'(word.data);
     header1 = header1_t'(word.data);
     trailer = trailer_t'(word.data);
+    if (drain_words > 0) begin
+      drain_words--;
+      if (drain_words == 0 && drain_sealed) begin
+        release_drain();
+      end
+    end
     case (parse_state)
       ParseHeader0: begin
         if (word.reserve || header0.kind != WordHeader || header0.second) begin
@@ -757,6 +768,7 @@ module tb_match;
         if (word.reserve) begin
           awaiting_seal.push_back(frame_event);
           parse_state = ParseHeader0;
+          start_drain(frame_event);
           frame_written(frame_event);
         end else if (word.data[WordW-1-:2] != WordHit) begin
           fail($sformatf("event %0d body word %h is not a hit", frame_event.event_num, word.data));
@@ -800,6 +812,31 @@ module tb_match;
     records_open--;
   endtask
 
+  // A queued event keeps its entry after the seal until its repeated frames are written.
+  task automatic start_drain(event_c ev);
+    int words = 0;
+    for (int n = ev.ordinal + 1; n < events.size(); n++) begin
+      if (events[n].kind != KindRepeat || events[n].owner != ev.ordinal) begin
+        break;
+      end
+      words += 3;
+    end
+    drain_ordinal = ev.ordinal;
+    drain_words   = words;
+    drain_sealed  = 1'b0;
+  endtask
+
+  task automatic release_drain();
+    queue_model--;
+    drain_ordinal = -1;
+    drain_sealed  = 1'b0;
+  endtask
+
+  // Whether the design may already have released the draining entry that the model still holds.
+  function automatic bit drain_uncertain();
+    return (drain_ordinal >= 0) && (drain_words > 0) && (drain_words <= int'(DrainSlack));
+  endfunction
+
   task automatic seal_word(logic [WordW-1:0] data);
     event_c ev;
     if (awaiting_seal.size() == 0) begin
@@ -807,6 +844,11 @@ module tb_match;
       return;
     end
     ev = awaiting_seal.pop_front();
+    if (ev.ordinal == drain_ordinal && drain_words > 0) begin
+      drain_sealed = 1'b1;
+    end else begin
+      queue_model--;
+    end
     if ((abs_bin - ev.abs_end) < Horizon) begin
       fail($sformatf("event %0d sealed at age %0d", ev.event_num, abs_bin - ev.abs_end));
     end
@@ -865,7 +907,9 @@ module tb_match;
     if (coverage !== coverage_model) begin
       fail($sformatf("coverage differs: %h, expected %h", coverage, coverage_model));
     end
-    if (int'(queue_level) != queue_model || queue_high != (queue_model >= int'(QueueBusyLevel))) begin
+    if (!((int'(queue_level) == queue_model)
+        || (drain_sealed && drain_uncertain() && int'(queue_level) == queue_model - 1))
+        || queue_high != (int'(queue_level) >= int'(QueueBusyLevel))) begin
       fail($sformatf("queue level %0d high %0d, expected %0d", queue_level, queue_high, queue_model
            ));
     end
@@ -916,7 +960,6 @@ module tb_match;
     end
     if (seal_valid && seal_ready) begin
       seal_word(seal_data);
-      queue_model--;
     end
 
     if (tb.tick) begin
@@ -1034,7 +1077,7 @@ module tb_match;
 
     // Accepts
     accept_next = '0;
-    if (accept_request && !skip_pop_uncertain()) begin
+    if (accept_request && !skip_pop_uncertain() && !drain_uncertain()) begin
       accept_request = 1'b0;
       cfg_window_next = WindowW'(accept_window);
       cfg_late_limit_next = LateLimitW'(accept_late_limit);
@@ -1289,6 +1332,7 @@ module tb_match;
     end
 
     sync_while_full();
+    seal_during_repeats();
 
     drain();
     repeat (20) @(posedge clk);
@@ -1371,6 +1415,118 @@ module tb_match;
     if (!accept_room) begin
       fail("no room after the frame side drained");
     end
+  endtask
+
+  // An entry sealed while the writer is still on its repeated frames must keep its slot until the
+  // last of them is written. Otherwise a new accept takes the slot, the writer marks the new entry
+  // written, and its frame and every later one never come.
+  task automatic quick_accept();
+    accept_latency = 25;
+    accept_window = 1;
+    accept_late_limit = 25;
+    accept_delay = 0;
+    accept_request = 1'b1;
+    while (accept_request) begin
+      @(posedge clk);
+    end
+    repeat (2) @(posedge clk);
+  endtask
+
+  task automatic seal_during_repeats();
+    int first;
+    int owner;
+    int guard;
+    int frames_before;
+    $display("phase: seal during repeats");
+    body_stall = 1'b0;
+    body_ready_percent = 100;
+    seal_ready_percent = 100;
+    for (
+        guard = 0;
+        guard < 600 * int'(BinCycles)
+         && (queue_model != 0 || records_open != 0 || frame_ordinal != events.size());
+        guard++
+    ) begin
+      @(posedge clk);
+    end
+    if (queue_model != 0 || records_open != 0) begin
+      fail($sformatf("queue %0d and records %0d not empty", queue_model, records_open));
+    end
+
+    // Queue full of written events, then a full set of records behind a stalled body side
+    first = events.size();
+    for (int n = 0; n < int'(QueueDepth); n++) begin
+      send_accept(25, 1, 25);
+      wait_bins(5);
+    end
+    body_stall = 1'b1;
+    for (int n = 0; n < int'(SkipDepth); n++) begin
+      quick_accept();
+    end
+
+    // The first slot freed goes to the next accept, and the six after it repeat that event
+    for (guard = 0; guard < 200 * int'(BinCycles) && queue_model >= int'(QueueDepth); guard++) begin
+      @(posedge clk);
+    end
+    owner = events.size();
+    for (int n = 0; n < 7; n++) begin
+      quick_accept();
+    end
+    if (events[owner].kind != KindQueued || events[owner+6].kind != KindRepeat
+        || events[owner+6].owner != owner) begin
+      fail($sformatf(
+           "accepts %0d to %0d not one queued event and six repeats",
+           owner - first,
+           owner + 6 - first
+           ));
+    end
+
+    // Let the writer into the repeats and stop it with three of them left
+    body_stall = 1'b0;
+    for (guard = 0; guard < 400 * int'(BinCycles) && frame_ordinal <= owner + 3; guard++) begin
+      @(posedge clk);
+    end
+    body_stall = 1'b1;
+    for (guard = 0; guard < 200 * int'(BinCycles) && !events[owner].sealed; guard++) begin
+      @(posedge clk);
+    end
+    if (!events[owner].sealed || drain_ordinal != owner || drain_words <= int'(DrainSlack)) begin
+      fail($sformatf(
+           "event %0d sealed %0d with %0d words of its repeats left",
+           events[owner].event_num,
+           events[owner].sealed,
+           drain_words
+           ));
+    end
+
+    // Sixteen accepts while the writer still owns the sealed entry, then release the body side
+    for (int n = 0; n < int'(QueueDepth); n++) begin
+      quick_accept();
+    end
+    frames_before = events.size();
+    body_stall = 1'b0;
+    for (
+        guard = 0;
+        guard < 600 * int'(BinCycles) && (frames_sealed + frames_skipped) < frames_before;
+        guard++
+    ) begin
+      @(posedge clk);
+    end
+    if ((frames_sealed + frames_skipped) < frames_before) begin
+      fail($sformatf(
+           "%0d accepts but %0d frames after the seal during repeats",
+           frames_before,
+           frames_sealed + frames_skipped
+           ));
+    end
+
+    // Accepts after the stall must each get their frame
+    for (int n = 0; n < 4; n++) begin
+      send_accept(25, 1, 25);
+      wait_bins(2);
+    end
+    body_ready_percent = 80;
+    seal_ready_percent = 80;
   endtask
 
   // WATCHDOG
