@@ -72,11 +72,15 @@ high at the end of cycle c, ``bin_gray_o`` shows bin 0 in cycle c + 3, and that 
 bin. ``sync_i`` must stay high and then low for at least 2 cycles each.
 
 The chip counts the bins since the last sync, starting from 0 at the sync. After a reset, the count starts
-when the region ports open. For a quarantine of Q bins after a sync or after the ports open, where Q is the
-late limit at that moment, no bin is live. After it, a bin is live when its age is at most
-``min(127, since - Q)``. Hits of bins that are not live are dropped, and a window bin that is not live is
-flagged truncated. This rule keeps hits stamped in the old time base out of every frame, because the matrix
-can still deliver them after the sync or while the ports were closed.
+when the region ports open. For a quarantine of Q bins after a sync or after the ports open, no bin is
+live. Q is the larger of the late limit at that moment and 50 bins, the 1 us within which the matrix
+delivers a hit. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
+bins that are not live are dropped, and a window bin that is not live is flagged truncated.
+
+This rule keeps hits stamped in the old time base out of every frame, because the matrix can still deliver
+them after the sync or while the ports were closed. A hit stamped d bins before the sync and delivered n
+bins after it reads as age n - d of the new count. The quarantine must therefore cover the full delivery
+time, and not only the late limit.
 
 Region ports
 ------------

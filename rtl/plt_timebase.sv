@@ -16,6 +16,7 @@ module plt_timebase
   localparam int unsigned PhaseW = $clog2(BinCycles);
   localparam int unsigned WordCountW = $clog2(WordCycles);
   localparam logic [BinW-1:0] LiveMaxLimit = BinW'(Horizon - 1);
+  localparam logic [LateLimitW-1:0] DeliveryBins = LateLimitW'(50);  // 1 us port delivery limit
 
   `PLT_ASSERT_STATIC(bin_cycles_power_of_two, BinCycles == (1 << PhaseW))
   `PLT_ASSERT_STATIC(quarantine_fits, LateLimitW <= SinceW)
@@ -72,7 +73,9 @@ module plt_timebase
 
   // LIVE WINDOW
   // The count and the quarantine both restart while the ports are closed, so a hit stamped
-  // before the ports opened or before a sync never reads as live.
+  // before the ports opened or before a sync never reads as live. The quarantine is at least the
+  // port delivery limit, because with a shorter late limit an old stamp can still arrive and read
+  // as a young bin of the new count.
   logic [SinceW-1:0] since_q, since_d;
   logic [LateLimitW-1:0] quarantine_q, quarantine_d;
   logic restart;
@@ -91,7 +94,7 @@ module plt_timebase
 
     if (restart) begin
       since_d      = '0;
-      quarantine_d = late_limit_i;
+      quarantine_d = (late_limit_i > DeliveryBins) ? late_limit_i : DeliveryBins;
     end
   end
 
@@ -151,8 +154,8 @@ module plt_timebase
   `PLT_ASSERT(live_max_in_horizon, tb_o.live_max <= LiveMaxLimit)
   `PLT_ASSERT(live_max_zero_when_dead, !tb_o.live_any |-> tb_o.live_max == '0)
   `PLT_ASSERT(live_starts_at_zero, $rose(tb_o.live_any) |-> tb_o.live_max == '0)
-  `PLT_ASSERT(closed_ports_quarantined,
-              !$past(init_done_i) |-> !tb_o.live_any || ($past(late_limit_i) == '0))
+  `PLT_ASSERT(closed_ports_quarantined, !$past(init_done_i) |-> !tb_o.live_any)
+  `PLT_ASSERT(quarantine_covers_delivery, quarantine_q >= DeliveryBins)
   `PLT_ASSERT(live_stays,
               $past(tb_o.live_any) && $past(init_done_i) && !tb_o.sync |-> tb_o.live_any)
   `PLT_ASSERT(live_grows,

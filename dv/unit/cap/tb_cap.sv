@@ -4,6 +4,7 @@ module tb_cap;
   localparam int unsigned Seed = 32'h0C0F_FEE5;
   localparam longint MaxCycles = 400_000;
   localparam int unsigned QuarantineAtReset = 127;
+  localparam int unsigned DeliveryBins = 50;  // a hit reaches its port up to 1 us after its bin
   localparam int unsigned SinceMax = 255;
   localparam int unsigned MaskWords = 256;
   localparam longint BinPeriod = longint'(BinCycles);
@@ -116,6 +117,7 @@ module tb_cap;
   int unsigned word_ticks;
   int unsigned init_drops;
   int unsigned ready_init_drops;
+  int unsigned old_stamp_checks;
 
   // HELPERS
   function automatic logic [BinW-1:0] model_gray(logic [BinW-1:0] value);
@@ -275,7 +277,7 @@ module tb_cap;
       tick_next   = (next_offset % BinPeriod == 0) && (next_offset != 0);
       if (sync_next || !init_done_i) begin
         since = 0;
-        quarantine = 32'(late_limit_i);
+        quarantine = (32'(late_limit_i) > DeliveryBins) ? 32'(late_limit_i) : DeliveryBins;
       end else if (tick_next && since < SinceMax) begin
         since++;
       end
@@ -475,6 +477,47 @@ module tb_cap;
     run_cycles(40 * BinCycles);
   endtask
 
+  // A hit stamped at old bin 30 and delivered 36 bins later, at new bin 35 after a sync at old bin
+  // 31, reads as age 5. With a late limit of 25 it must still fall in the quarantine, which lasts
+  // for the delivery limit, and the live window opens at bin 50 of the new count.
+  task automatic old_stamp_after_sync();
+    port_hit_t   hit;
+    int unsigned syncs_before;
+    stim_valid = 1'b0;
+    stim_late_limit = 7'd25;
+    while (tb.bin != 8'd30) begin
+      run_cycle();
+    end
+    hit = '{col: 5'd3, row: 8'd200, bin_gray: model_gray(8'd30), tot: 6'd9};
+    while (tb.bin != 8'd31) begin
+      run_cycle();
+    end
+    syncs_before = syncs;
+    sync_pulse(2, 2);
+    while (syncs == syncs_before) begin
+      run_cycle();
+    end
+    while (tb.bin != 8'd35) begin
+      run_cycle();
+    end
+    offer_until_taken(hit);
+    while (!append.valid) begin
+      run_cycle();
+    end
+    expect_value("append_o.bin of the old stamp", longint'(append.bin), 30);
+    expect_value("live window at new bin 35", longint'(tb.live_any), 0);
+    while (tb.bin != 8'd49) begin
+      run_cycle();
+    end
+    expect_value("live window at new bin 49", longint'(tb.live_any), 0);
+    while (tb.bin != 8'd50) begin
+      run_cycle();
+    end
+    expect_value("live window at new bin 50", longint'(tb.live_any), 1);
+    expect_value("oldest live age at new bin 50", longint'(tb.live_max), 0);
+    old_stamp_checks++;
+  endtask
+
   task automatic directed_masks();
     port_hit_t hit;
     for (int word = 0; word < MaskWords; word++) begin
@@ -619,6 +662,7 @@ module tb_cap;
     last_live_any = 1'b0;
     last_init_done = 1'b0;
     ready_init_drops = 0;
+    old_stamp_checks = 0;
     stim_write_addr = '0;
     stim_write_data = '0;
     for (int word = 0; word < MaskWords; word++) begin
@@ -628,6 +672,7 @@ module tb_cap;
 
     power_on();
     directed_syncs();
+    old_stamp_after_sync();
     directed_masks();
     drop_init_done();
     random_traffic(250_000);
@@ -645,7 +690,8 @@ module tb_cap;
     if (transfers < 20_000 || appends < 10_000 || drops < 1_000 || syncs < 40 || resets < 40
         || resets_in_traffic < 20 || first_cycle_offers < 20 || closed_offers < 100
         || ready_init_drops < 20 || write_seen_races < 100 || write_hidden_races < 100
-        || live_rises < 1 || live_saturated < 1000 || gray_wraps < 5 || word_ticks < 1000) begin
+        || live_rises < 1 || live_saturated < 1000 || gray_wraps < 5 || word_ticks < 1000
+        || old_stamp_checks != 1) begin
       $fatal(1, "coverage short of a directed minimum");
     end
     $display("PASS tb_cap: %0d cycles, every output matched the model", cycle);
