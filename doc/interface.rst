@@ -151,10 +151,12 @@ Events and frames
 -----------------
 
 **Queue.** An accepted event waits in a 16-entry trigger queue from its accept until its trailer is sealed.
-If an accept finds the queue full, its event becomes a skipped event. Up to 16 skipped events are recorded
-with their event number, E and W. Beyond that, a skipped event is counted as a repeat of the youngest event
-held, which is a queue entry or a record, whichever was accepted last. The frame of a repeat carries its
-own event number and repeats that event's E and W with the window-unknown flag set.
+An event with repeats (see below) keeps its entry after the seal until the frames of all its repeats are
+written, and it counts as held in the queue until then. If an accept finds the queue full, its event becomes
+a skipped event. Up to 16 skipped events are recorded with their event number, E and W. Beyond that, a
+skipped event is counted as a repeat of the youngest event held, which is a queue entry or a record,
+whichever was accepted last. The frame of a repeat carries its own event number and repeats that event's E
+and W with the window-unknown flag set.
 
 The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync has
 come since the youngest event held was accepted and that event has fewer than 65,535 repeats. Otherwise
