@@ -292,11 +292,29 @@ sweep is 256 dwells.
 
 A hit that cannot be checked against the coverage of its bin is dropped and not counted. This happens when
 it finds the queue full, or when its bin is not live (see Time base) on arrival or stops being live before
-the check, after a sync for example. Each drop is counted in ``STATUS.census_drops``. We drop such hits
-rather than size the queue for the worst case. A shower cluster can put a few hundred hits into one column
-within a bin, and each would wait for the check age, while a noisy pixel at 100 kHz has on average 0.2 hits
-waiting. A dropped hit of a noisy pixel only delays its masking, but a hit counted without its check could
-mask a quiet pixel of a cluster that lies in a trigger window.
+the check, after a sync for example. Hits waiting when the census is disabled are dropped too (see below).
+Each drop is counted in ``STATUS.census_drops``. We drop such hits rather than size the queue for the worst
+case. A shower cluster can put a few hundred hits into one column within a bin, and each would wait for the
+check age, while a noisy pixel at 100 kHz has on average 0.2 hits waiting. A dropped hit of a noisy pixel
+only delays its masking, but a hit counted without its check could mask a quiet pixel of a cluster that lies
+in a trigger window.
+
+Clearing ``census_enable`` acts as follows, depending on what the census is doing.
+
+==========================================  ============================================================
+Census phase when the enable is cleared     Outcome
+==========================================  ============================================================
+Dwell                                       The census stops at once. The hits in its queue are
+                                            discarded without a check and counted in
+                                            ``STATUS.census_drops``.
+Waiting for the queue to empty after the    The same as during the dwell. No pixel of the column is
+dwell                                       masked.
+Masking and logging the column              The golden word being written is completed and its pixels
+                                            are logged. No later word of the column is written.
+==========================================  ============================================================
+
+The counts are cleared when the census stops. When the enable is set again, a new dwell starts on the same
+column and ``STATUS.census_drops`` restarts from 0.
 
 Where requests meet
 -------------------

@@ -212,10 +212,12 @@ module plt_census
   assign pick_covered = coverage_i[pick_hit.bin[SlotW-1:0]];
 
   // DROPS
+  // Entries flushed when the enable falls leave without a check, so they count as drops too.
   always_comb begin
     drop_inc_d = DropIncW'(tap_drop);
     for (int unsigned i = 0; i < HitDepth; i++) begin
-      drop_inc_d = drop_inc_d + DropIncW'(entry_stale[i]);
+      drop_inc_d = drop_inc_d + DropIncW'(entry_stale[i])
+          + DropIncW'(queue_flush && entry_valid_q[i]);
     end
   end
 
@@ -296,14 +298,20 @@ module plt_census
         end
         CensusDrain: begin
           word_q <= '0;
-          if ((entry_valid_q == '0) && !count_valid_q) begin
+          if (!cfg_i.census_enable) begin
+            state_q <= CensusIdle;
+          end else if ((entry_valid_q == '0) && !count_valid_q) begin
             state_q <= CensusScan;
           end
         end
         CensusScan: begin
-          hot_q   <= hot_word;
-          set_q   <= hot_word;
-          state_q <= (hot_word != '0) ? CensusWrite : CensusLog;
+          hot_q <= hot_word;
+          set_q <= hot_word;
+          if (!cfg_i.census_enable) begin
+            state_q <= CensusIdle;
+          end else begin
+            state_q <= (hot_word != '0) ? CensusWrite : CensusLog;
+          end
         end
         CensusWrite: begin
           if (write_ready_i) begin
@@ -390,6 +398,10 @@ module plt_census
                                 && $past(pick_age) > FinalAge && $past(pick_age) < BinW'(Horizon)
                                 && count_row_q == $past(pick_hit.row))
   `PLT_ASSERT(flush_empties_queue, queue_flush |=> entry_valid_q == '0)
+  `PLT_ASSERT(flush_counted, queue_flush |-> 32'(drop_inc_d) == $countones(entry_valid_q))
+  `PLT_ASSERT(disable_stops_census,
+              !cfg_i.census_enable && (state_q inside {CensusCount, CensusDrain, CensusScan})
+              |=> state_q == CensusIdle)
   `PLT_ASSERT(queue_idle_outside_dwell,
               !(state_q inside {CensusCount, CensusDrain}) |-> !hit_push && !tap_drop && !pick_valid)
   `PLT_ASSERT(drops_saturate, !$past(census_start) |-> drops_q >= $past(drops_q))

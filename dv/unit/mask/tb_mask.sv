@@ -1561,6 +1561,93 @@ module tb_mask;
     $display("census sync: %0d waiting hits dropped when their bins stopped being live", Waiting);
   endtask
 
+  // TEST: CENSUS DISABLE
+  // The enable is cleared in each phase of a dwell. While hits wait (counting or draining) the
+  // census stops at once and the waiting hits count as drops. While it decides, the golden word in
+  // hand is finished and logged, and no later word is touched.
+  task automatic census_disable_setup(int dwell, string what);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    cfg.census_dwell = 16'(dwell);
+    cfg.census_threshold = 8'd0;
+    cfg.latency = 7'd30;
+    cfg.window = 4'd4;
+    reset_dut();
+    wait_init();
+    wait_latches_settle(3000, what);
+    clear_counts();
+    coverage = '0;
+    @(negedge clk);
+    cfg.census_enable = 1'b1;
+    wait_cycles(2);
+  endtask
+
+  task automatic census_disable_check(string what, int global_col, int drops, int rows[$]);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    wait_cycles(4);
+    if (census_drops != CensusDropW'(drops)) begin
+      $fatal(1, "%s: %0d drops after the enable fell, expected %0d", what, census_drops, drops);
+    end
+    wait_cycles(BinCycles * 130);
+    if (census_drops != CensusDropW'(drops) || int'(census_col) != global_col) begin
+      $fatal(1, "%s: %0d drops at column %0d while disabled", what, census_drops, census_col);
+    end
+    check_census_column(what, global_col, rows);
+
+    // The next dwell starts on the same column with the drops cleared
+    @(negedge clk);
+    cfg.census_enable = 1'b1;
+    wait_cycles(4);
+    if (census_drops != 0 || int'(census_col) != global_col) begin
+      $fatal(1, "%s: restart at column %0d with %0d drops", what, census_col, census_drops);
+    end
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    wait_latches_settle(3000, what);
+  endtask
+
+  task automatic test_census_disable();
+    int global_col;
+    int none[$];
+    int first_word[$];
+    longint start;
+
+    // Counting with four hits waiting for their check age
+    census_disable_setup(200, "census off while counting");
+    global_col = int'(census_col);
+    for (int i = 0; i < 4; i++) send_tap(global_col, 11 + 40 * i, 1'b0);
+    wait_cycles(BinCycles * 10);
+    if (census_drops != 0) $fatal(1, "census off while counting: %0d early drops", census_drops);
+    census_disable_check("census off while counting", global_col, 4, none);
+
+    // Draining, after a dwell of 20 bins, with three hits still waiting and one sent too late
+    census_disable_setup(20, "census off while draining");
+    global_col = int'(census_col);
+    for (int i = 0; i < 3; i++) send_tap(global_col, 17 + 60 * i, 1'b0);
+    wait_cycles(BinCycles * 30);
+    send_tap(global_col, 200, 1'b0);
+    wait_cycles(8);
+    if (census_drops != 0) $fatal(1, "census off while draining: %0d early drops", census_drops);
+    census_disable_check("census off while draining", global_col, 3, none);
+
+    // Deciding, cleared after the first census mask pulse of a column with hot rows in three words
+    census_disable_setup(20, "census off while deciding");
+    global_col = int'(census_col);
+    send_tap(global_col, 3, 1'b0, 110);
+    send_tap(global_col, 9, 1'b0, 110);
+    send_tap(global_col, 70, 1'b0, 110);
+    send_tap(global_col, 170, 1'b0, 110);
+    start = now_bin();
+    while (census_mask_count == 0) begin
+      @(posedge clk);
+      if (now_bin() - start > 200) $fatal(1, "census off while deciding: no census mask");
+    end
+    first_word = '{3, 9};
+    census_disable_check("census off while deciding", global_col, 0, first_word);
+    $display("census disable: stops while counting, draining and deciding, waiting hits counted");
+  endtask
+
   // TEST: RESET IN TRAFFIC
   // Reset lands one cycle after a host write is requested, with lookups, sweeps and reloads
   // running. The request stays valid into the first cycle after reset, and must be served
@@ -1814,6 +1901,7 @@ module tb_mask;
       test_census_skew();
       test_census_cluster();
       test_census_sync();
+      test_census_disable();
       test_census_race();
       test_reset();
       test_target3();
