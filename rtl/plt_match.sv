@@ -785,6 +785,9 @@ module plt_match
   `PLT_ASSERT(
       slot_kept_while_writing,
       alloc_entry |-> !((write_owned_q || (item_valid && !item_skip)) && (tail_q == write_q)))
+  `PLT_ASSERT(
+      repeat_before_write,
+      alloc_repeat && !youngest_is_skip_q |-> !(write_owned_q && (write_q == youngest_entry)))
   `PLT_ASSERT(drain_is_write_entry, seal_done && !seal_written |-> write_q == head_q)
   `PLT_ASSERT(draining_owned, draining_q |-> write_owned_q && !valid_q[write_q])
   `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(RecordDepth))
