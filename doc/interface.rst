@@ -72,11 +72,15 @@ high at the end of cycle c, ``bin_gray_o`` shows bin 0 in cycle c + 3, and that 
 bin. ``sync_i`` must stay high and then low for at least 2 cycles each.
 
 The chip counts the bins since the last sync, starting from 0 at the sync. After a reset, the count starts
-when the region ports open. For a quarantine of Q bins after a sync or after the ports open, where Q is the
-late limit at that moment, no bin is live. After it, a bin is live when its age is at most
-``min(127, since - Q)``. Hits of bins that are not live are dropped, and a window bin that is not live is
-flagged truncated. This rule keeps hits stamped in the old time base out of every frame, because the matrix
-can still deliver them after the sync or while the ports were closed.
+when the region ports open. For a quarantine of Q bins after a sync or after the ports open, no bin is
+live. Q is the larger of the late limit at that moment and 50 bins, the 1 us within which the matrix
+delivers a hit. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
+bins that are not live are dropped, and a window bin that is not live is flagged truncated.
+
+This rule keeps hits stamped in the old time base out of every frame, because the matrix can still deliver
+them after the sync or while the ports were closed. A hit stamped d bins before the sync and delivered n
+bins after it reads as age n - d of the new count. The quarantine must therefore cover the full delivery
+time, and not only the late limit.
 
 Region ports
 ------------
@@ -147,10 +151,12 @@ Events and frames
 -----------------
 
 **Queue.** An accepted event waits in a 16-entry trigger queue from its accept until its trailer is sealed.
-If an accept finds the queue full, its event becomes a skipped event. Up to 16 skipped events are recorded
-with their event number, E and W. Beyond that, a skipped event is counted as a repeat of the youngest event
-held, which is a queue entry or a record, whichever was accepted last. The frame of a repeat carries its
-own event number and repeats that event's E and W with the window-unknown flag set.
+An event with repeats (see below) keeps its entry after the seal until the frames of all its repeats are
+written, and it counts as held in the queue until then. If an accept finds the queue full, its event becomes
+a skipped event. Up to 16 skipped events are recorded with their event number, E and W. Beyond that, a
+skipped event is counted as a repeat of the youngest event held, which is a queue entry or a record,
+whichever was accepted last. The frame of a repeat carries its own event number and repeats that event's E
+and W with the window-unknown flag set.
 
 The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync has
 come since the youngest event held was accepted and that event has fewer than 65,535 repeats. Otherwise
@@ -286,11 +292,29 @@ sweep is 256 dwells.
 
 A hit that cannot be checked against the coverage of its bin is dropped and not counted. This happens when
 it finds the queue full, or when its bin is not live (see Time base) on arrival or stops being live before
-the check, after a sync for example. Each drop is counted in ``STATUS.census_drops``. We drop such hits
-rather than size the queue for the worst case. A shower cluster can put a few hundred hits into one column
-within a bin, and each would wait for the check age, while a noisy pixel at 100 kHz has on average 0.2 hits
-waiting. A dropped hit of a noisy pixel only delays its masking, but a hit counted without its check could
-mask a quiet pixel of a cluster that lies in a trigger window.
+the check, after a sync for example. Hits waiting when the census is disabled are dropped too (see below).
+Each drop is counted in ``STATUS.census_drops``. We drop such hits rather than size the queue for the worst
+case. A shower cluster can put a few hundred hits into one column within a bin, and each would wait for the
+check age, while a noisy pixel at 100 kHz has on average 0.2 hits waiting. A dropped hit of a noisy pixel
+only delays its masking, but a hit counted without its check could mask a quiet pixel of a cluster that lies
+in a trigger window.
+
+Clearing ``census_enable`` acts as follows, depending on what the census is doing.
+
+==========================================  ============================================================
+Census phase when the enable is cleared     Outcome
+==========================================  ============================================================
+Dwell                                       The census stops at once. The hits in its queue are
+                                            discarded without a check and counted in
+                                            ``STATUS.census_drops``.
+Waiting for the queue to empty after the    The same as during the dwell. No pixel of the column is
+dwell                                       masked.
+Masking and logging the column              The golden word being written is completed and its pixels
+                                            are logged. No later word of the column is written.
+==========================================  ============================================================
+
+The counts are cleared when the census stops. When the enable is set again, a new dwell starts on the same
+column and ``STATUS.census_drops`` restarts from 0.
 
 Where requests meet
 -------------------
