@@ -208,6 +208,8 @@ package tb_top_pkg;
   endclass
 
   // REFERENCE MODEL AND SCOREBOARD
+  localparam int DeliveryLimit = 50;  // bins within which the matrix delivers a hit
+
   class tb_model;
     // configuration as programmed
     int latency = 50;
@@ -238,7 +240,7 @@ package tb_top_pkg;
     bit base_known;
     longint base_low;
     longint base_high;
-    int quarantine;
+    int quarantine;  // the larger of the late limit and the delivery limit, at a sync or port opening
 
     // region ports
     bit ports_open;
@@ -671,7 +673,7 @@ package tb_top_pkg;
       if (ports_open) begin
         base_low   = abs_bin;
         base_high  = abs_bin;
-        quarantine = late_limit;
+        quarantine = (late_limit > DeliveryLimit) ? late_limit : DeliveryLimit;
       end
       if (now - last_accept_cycle < 8)
         fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
@@ -694,7 +696,7 @@ package tb_top_pkg;
         // the first ready, so the base can be off by one bin.
         base_low   = abs_history[3] - 1;
         base_high  = abs_bin;
-        quarantine = late_limit;
+        quarantine = (late_limit > DeliveryLimit) ? late_limit : DeliveryLimit;
         base_known = 1'b1;
       end
 
