@@ -117,7 +117,7 @@ Second review
        configuration for good and is never counted.
      - high
      - The copies and voters carry keep attributes, and the synthesis run counts three flops and three
-       voters per configuration bit. A register write still loads all copies from one voter.
+       voters per configuration bit. A register write loads each copy from its own voter (C6).
      - ``unit-ctl``, ``make synth``
    * - S3
      - After a chip reset in mid-block, the receiver cannot find the block boundary because nothing marks
@@ -145,3 +145,133 @@ Second review
      - Up to 16 skipped accepts are recorded with their event number, E and W. Beyond that, frames repeat
        the youngest record's window with the window-unknown flag.
      - ``skip_order``, ``unit-match``
+
+Review of the RTL
+-----------------
+
+The landed RTL was read against the specification and its failing cases were worked through the code. A
+second reading covered the census, the skip records and the configuration writes after they were changed.
+The new extraction path, which changes the architecture, was reviewed in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - L = 100, W = 8. A census hit of bin b arrives at age 0 and heads the census queue until age 109. A
+       hit of bin b - 50 queued behind it is checked at age 159, against the coverage slot that now holds
+       bin b + 78.
+     - high
+     - Each queued hit is checked when its own bin reaches age 109, which is past every allowed L + W, and
+       a ready entry is picked each cycle. An entry whose bin stops being live first is dropped and
+       counted in ``STATUS.census_drops``.
+     - ``unit-mask`` (census skew), ``census_skew``
+   * - C2
+     - A 40-hit cluster in the census column inside a trigger window fills the 8-entry census queue. The
+       other hits are counted at once, unchecked, and quiet pixels are masked.
+     - high
+     - A hit that finds the queue full, or whose bin is not live, is dropped uncounted and counted in
+       ``STATUS.census_drops``.
+     - ``unit-mask`` (census cluster), ``census_top``
+   * - C3
+     - The census check age followed the programmed L + W, so raising L during a dwell checked waiting hits
+       before later accepts could cover them.
+     - medium
+     - The check age is fixed at 109 bins.
+     - ``unit-mask`` (census skew), assertion ``check_own_bin``
+   * - C4
+     - Target 3 was measured over 64 columns only.
+     - medium
+     - ``make target3-full`` measures all 256 columns over three full sweeps, outside CI.
+     - ``make target3-full``
+   * - C5
+     - Link stalled, queue and 16 skip records full, then a sync and more accepts. The repeated skipped
+       frames continue the old event numbers (60 where 0 is due), so the tower combines frames of
+       different events.
+     - high
+     - A repeat is taken only if no sync has come since the youngest event held. Otherwise the accept
+       takes one of 16 spare records with its own event number. With all 32 records in use an accept is
+       vetoed and counted in ``CNT_VETO``.
+     - ``skip_sync``, ``unit-match`` (sync while full), ``unit-trig``
+   * - C6
+     - A register write with some ``pstrb`` bytes low, or to another field of the same register, loads every
+       copy's unchanged bits from voter 0, so a voter 0 glitch in that cycle reaches all three copies.
+     - medium
+     - Each copy's write value is built from its own voter.
+     - ``unit-ctl`` (voter glitch, which fails on the earlier RTL for voter 0)
+   * - C7
+     - Master to slave with coincidences in flight. ``accept_i`` edges during the wait are ignored and
+       counted nowhere.
+     - high
+     - Every ``accept_i`` edge while a change is pending is vetoed and counted in ``CNT_VETO``.
+     - ``mode_change``, ``unit-trig``
+   * - C8
+     - The buffer proof showed that list counts add up, which holds while one entry sits on two lists and
+       another on none.
+     - high
+     - The proof now shows that every entry is on exactly one list, with heads, tails and counts
+       consistent.
+     - ``make formal``
+   * - C9
+     - No proof covered frame order across the trigger queue and the skip records.
+     - medium
+     - A proof that each accept yields exactly one frame item in accept order, at a reduced queue.
+     - ``make formal``
+   * - C10
+     - The RS multiplier cited a reference for a different basis.
+     - low
+     - ``plt_gf256`` and the specification cite the polynomial-basis reference.
+     - ``unit-gf256``
+   * - C11
+     - L = 25, W = 1. With the body side stalled, a queue entry takes repeats and seals while the writer is
+       still inside them. Its slot is freed and reused, the writer marks the new entry written, and that
+       event never gets a frame. Every later accept waits behind it.
+     - high
+     - A slot is released only when its trailer is sealed and all its repeated frames are written. An
+       assertion checks that no slot is taken while the writer owns it.
+     - ``unit-match`` (seal during repeats)
+   * - C12
+     - Late limit 25. A hit stamped at old bin 30 is delivered at new bin 35 after a sync at old bin 31. It
+       reads as age 5, is stored as new bin 30 and is shipped unflagged.
+     - medium
+     - The quarantine after a sync or port opening is the larger of the late limit and 50 bins.
+     - ``unit-cap`` (old stamp after sync), ``sync_traffic``
+   * - C13
+     - The census enable is cleared while the census drains after a dwell. It still masks and logs the
+       column up to 110 bins later, and hits flushed from the queue are not counted as drops.
+     - low
+     - Clearing the enable stops the census at once, after the word being written, and flushed hits count
+       as drops.
+     - ``unit-mask`` (census disable)
+   * - C14
+     - The configuration output and register reads come from voter 0, so a voter 0 glitch shows for one
+       cycle.
+     - low
+     - None in the design. The register description says so. The glitch is corrected and counted a cycle
+       later.
+     - ``unit-ctl`` (voter glitch)
+   * - X1
+     - L = 100, W = 8, an event with no hits. 64 streams at about 8 cycles each take over 500 cycles, while
+       the oldest window bin expires 168 cycles after the accept, so even empty events use hold entries
+       and accepts closer than about 32 bins flag bins truncated.
+     - high
+     - Each region's walker is sent its next request while its previous stream drains, each region has an
+       8-deep stream FIFO, and an empty stream costs one cycle in the merge and one in the sorter.
+     - ``unit-match``, ``unit-sort``, ``unit-buf``, ``burst_l100_w8``
+   * - X2
+     - A prefetched request waits in front of a walker stalled by the frame side. Taken after a sync, at
+       age 382 or more, or not held at age 256 or more, it reads a newer bin with the same label.
+     - high
+     - The fetch ends such a stream expired, so the bin is flagged truncated.
+     - ``unit-match``
+   * - X3
+     - A 300-hit cluster in the oldest bin at L = 100, W = 8 takes 529 cycles, because a region's stream
+       must be complete before the sorter drains it, so its bins still need hold entries.
+     - medium
+     - None. The counting sort needs the whole stream, and the holds cover the case.
+     - ``unit-match``
