@@ -132,10 +132,17 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 	fi
 
 # FORMAL
-# List conservation of the hit buffer at 16 entries and 8 bins, proved by 1-step k-induction.
-formal:
+# Each proof has its own folder in formal/ and in $(BUILD)/formal. sby exits nonzero on a failed,
+# undecided or timed-out proof, so either one fails the target.
+FORMAL_PROOFS := buf match
+
+.PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
+
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+$(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd formal/buf && sby -f -d $(abspath $(BUILD))/formal/buf buf.sby
+	cd formal/$* && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
 
 # MUTANTS
 mutants: $(PYTHON)

@@ -3,7 +3,10 @@
 
 module plt_match
   import plt_pkg::*;
-(
+#(
+    parameter int unsigned QueueDepth = plt_pkg::QueueDepth,
+    parameter int unsigned SkipDepth  = plt_pkg::SkipDepth
+) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
     input  timebase_t                       tb_i,

@@ -1,0 +1,262 @@
+// Random stimulus for the two proof harnesses, so their properties also run as concurrent SVA.
+module tb_proofs;
+  import plt_pkg::*;
+
+  timeunit 1ns; timeprecision 1ps;
+
+  localparam int unsigned Cycles = 200_000;
+  localparam int unsigned Seed = 31;
+  localparam int unsigned Quarantine = 4;  // bins after reset before any bin is live
+  localparam int unsigned MaxHits = 3;  // hits per walker stream
+
+  logic clk = 1'b0;
+  logic rst_n;
+  int unsigned cycle;
+
+  always #1.25 clk = ~clk;
+
+  // TIMEBASE
+  // Bins are a few cycles long at random so that lists churn faster than at 8 cycles per bin.
+  timebase_t   tb;
+  int unsigned since;
+  int unsigned bin_cycles;
+  int unsigned bin_left;
+
+  task automatic step_timebase(input bit allow_sync);
+    tb.tick = 1'b0;
+    tb.sync = 1'b0;
+    tb.word_tick = ((cycle % WordCycles) == 0);
+    if (allow_sync && ($urandom_range(19_999) == 0)) begin
+      tb.sync = 1'b1;
+      tb.bin = '0;
+      since = 0;
+      bin_left = bin_cycles;
+    end else if (bin_left == 0) begin
+      tb.tick = 1'b1;
+      tb.bin++;
+      if (since < 255) since++;
+      bin_left = bin_cycles;
+    end else begin
+      bin_left--;
+    end
+    tb.live_any = (since >= Quarantine);
+    tb.live_max = tb.live_any ? BinW'((since - Quarantine > 127) ? 127 : since - Quarantine) : '0;
+  endtask
+
+  // BUFFER HARNESS
+  timebase_t buf_tb;
+  logic [LateLimitW-1:0] buf_late_limit;
+  buf_append_t buf_append;
+  logic buf_hold_need;
+  logic buf_walk_req_valid;
+  walk_request_t buf_walk_req;
+  logic buf_walk_ready;
+
+  plt_buf_formal u_buf_formal (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tb_i            (buf_tb),
+      .late_limit_i    (buf_late_limit),
+      .append_i        (buf_append),
+      .hold_need_i     (buf_hold_need),
+      .walk_req_valid_i(buf_walk_req_valid),
+      .walk_req_i      (buf_walk_req),
+      .walk_ready_i    (buf_walk_ready)
+  );
+
+  // MATCH HARNESS
+  cfg_t cfg;
+  accept_t accept;
+  logic [NumRegions-1:0] expire_late;
+  logic [NumRegions-1:0] walk_req_ready;
+  logic [NumRegions-1:0] walk_valid;
+  walk_beat_t [NumRegions-1:0] walk_beat;
+  logic body_ready;
+  logic seal_ready;
+
+  plt_match_formal u_match_formal (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .tb_i            (tb),
+      .cfg_i           (cfg),
+      .accept_i        (accept),
+      .expire_late_i   (expire_late),
+      .walk_req_ready_i(walk_req_ready),
+      .walk_valid_i    (walk_valid),
+      .walk_beat_i     (walk_beat),
+      .body_ready_i    (body_ready),
+      .seal_ready_i    (seal_ready)
+  );
+
+  // WALKER MODEL
+  // Each region answers an accepted request with a stream of up to three hits and a status
+  // beat, and holds a beat until it is taken.
+  logic [NumRegions-1:0] streaming;
+  logic [NumRegions-1:0] beat_taken;
+  logic [NumRegions-1:0] request_taken;
+  int unsigned hits_left[NumRegions];
+
+  function automatic walk_beat_t next_beat(int unsigned region);
+    walk_beat_t beat;
+    beat.hit = buf_hit_t'($urandom);
+    beat.eos = (hits_left[region] == 0);
+    beat.status = beat.eos ? walk_status_e'($urandom_range(2)) : WalkComplete;
+    return beat;
+  endfunction
+
+  task automatic step_walkers();
+    for (int r = 0; r < NumRegions; r++) begin
+      if (beat_taken[r]) begin
+        walk_valid[r] = 1'b0;
+        if (walk_beat[r].eos) begin
+          streaming[r] = 1'b0;
+        end else begin
+          hits_left[r]--;
+        end
+      end
+      if (request_taken[r]) begin
+        streaming[r] = 1'b1;
+        hits_left[r] = $urandom_range(MaxHits);
+      end
+      if (streaming[r] && !walk_valid[r] && ($urandom_range(3) != 0)) begin
+        walk_valid[r] = 1'b1;
+        walk_beat[r]  = next_beat(r);
+      end
+      walk_req_ready[r] = !streaming[r] && !tb.tick && !tb.sync && ($urandom_range(1) == 0);
+    end
+  endtask
+
+  // ACCEPTS
+  // Gaps range from back to back to a few hundred cycles, so the queue and the skip records
+  // fill and drain many times.
+  int unsigned accept_gap;
+  int unsigned stall_left;  // cycles the derandomizer stays full
+
+  task automatic step_accepts();
+    accept = '0;
+    if (accept_gap == 0) begin
+      accept.valid = tb.live_any;
+      accept.bin = tb.bin;
+      accept.latency = LatencyW'($urandom_range(LatencyMax, LatencyMin));
+      case ($urandom_range(
+          3
+      ))
+        0: accept_gap = $urandom_range(8);
+        1: accept_gap = $urandom_range(60);
+        default: accept_gap = $urandom_range(600);
+      endcase
+    end else begin
+      accept_gap--;
+    end
+    if ($urandom_range(4999) == 0) begin
+      cfg.window = WindowW'($urandom_range(WindowMax + 1));
+      cfg.late_limit = LateLimitW'($urandom_range(LatencyMax, 0));
+    end
+  endtask
+
+  // BUFFER STIMULUS
+  logic buf_request_taken;
+
+  task automatic step_buffer();
+    int unsigned age;
+    buf_append = '0;
+    if ($urandom_range(2) == 0) begin
+      age = ($urandom_range(9) == 0) ? $urandom_range(255) : $urandom_range(10);
+      buf_append.valid = 1'b1;
+      buf_append.bin = buf_tb.bin - BinW'(age);
+      buf_append.hit = buf_hit_t'($urandom);
+    end
+    buf_hold_need = ($urandom_range(1) == 0);
+    if (!buf_walk_req_valid || buf_request_taken) begin
+      buf_walk_req_valid = ($urandom_range(3) == 0);
+      buf_walk_req.bin   = buf_tb.bin - BinW'($urandom_range(15));
+      buf_walk_req.held  = ($urandom_range(1) == 0);
+      buf_walk_req.last  = ($urandom_range(1) == 0);
+    end
+    buf_walk_ready = ($urandom_range(3) != 0);
+    if ($urandom_range(999) == 0) begin
+      buf_late_limit = LateLimitW'($urandom_range(12));
+    end
+  endtask
+
+  // RUN
+  initial begin
+    void'($urandom(Seed));
+    rst_n = 1'b0;
+    cycle = 0;
+    tb = '0;
+    buf_tb = '0;
+    since = 0;
+    bin_cycles = 7;
+    bin_left = 0;
+    cfg = CfgReset;
+    accept = '0;
+    accept_gap = 20;
+    stall_left = 0;
+    expire_late = '0;
+    walk_req_ready = '0;
+    walk_valid = '0;
+    walk_beat = '0;
+    streaming = '0;
+    beat_taken = '0;
+    request_taken = '0;
+    buf_request_taken = 1'b0;
+    hits_left = '{default: 0};
+    body_ready = 1'b0;
+    seal_ready = 1'b0;
+    buf_late_limit = LateLimitW'(6);
+    buf_append = '0;
+    buf_hold_need = 1'b0;
+    buf_walk_req_valid = 1'b0;
+    buf_walk_req = '0;
+    buf_walk_ready = 1'b0;
+
+    repeat (4) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    for (cycle = 0; cycle < Cycles; cycle++) begin
+      @(posedge clk);
+      #0.5;
+      if ((cycle % 20_000) == 0) begin
+        bin_cycles = $urandom_range(7, 1);
+      end
+
+      // The match harness leaves sync out, the buffer harness takes it.
+      step_timebase(1'b0);
+      buf_tb = tb;
+      if ($urandom_range(19_999) == 0) begin
+        buf_tb.sync = 1'b1;
+        buf_tb.tick = 1'b0;
+      end
+      step_walkers();
+      step_accepts();
+      step_buffer();
+      expire_late = tb.tick ? NumRegions'($urandom) : '0;
+      seal_ready  = ($urandom_range(3) != 0);
+      if (stall_left != 0) begin
+        stall_left--;
+        body_ready = 1'b0;
+      end else begin
+        body_ready = ($urandom_range(7) != 0);
+        if ($urandom_range(2999) == 0) begin
+          stall_left = $urandom_range(6000);
+        end
+      end
+
+      // Handshakes are sampled just ahead of the next edge and acted on after it
+      #1.5;
+      beat_taken = walk_valid & u_match_formal.walk_ready;
+      request_taken = u_match_formal.walk_req_valid & walk_req_ready;
+      buf_request_taken = buf_walk_req_valid && u_buf_formal.walk_req_ready;
+    end
+
+    $display("tb_proofs: %0d accepts, %0d frames", u_match_formal.accepts_q,
+             u_match_formal.frames_q);
+    if (u_match_formal.frames_q < 16) begin
+      $fatal(1, "too few frames to exercise the queue");
+    end
+    $display("PASS tb_proofs");
+    $finish;
+  end
+
+endmodule
