@@ -6,7 +6,8 @@ depth 1
 smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal
+read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_ram_1p plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal
+cutpoint -blackbox
 prep -top plt_buf_formal
 
 [files]

@@ -81,45 +81,122 @@ module plt_buf_formal
     end
   end
 
-  // LIST WALK
-  // The lists are walked back to back, 16 steps in all: step j lies in list l when it falls
-  // between the running count before l and that count plus l's own. A list starts at its head,
-  // follows next pointers and must end at its tail. With the counts adding up to 16, reaching
-  // all 16 entries means that every entry sits on exactly one list.
+  // OWNER SHADOW
+  // Every entry carries the list it is on and its rank from that list's head, moved by the
+  // buffer's own list events. The checks below are then local to one entry or one list, which
+  // lets 1-step induction close where a full walk of every list would not.
+  localparam int unsigned ListW = $clog2(Lists);
+  localparam int unsigned SlotIdxW = $clog2(Slots);
+  localparam int unsigned HoldW = $clog2(Holds);
   localparam int unsigned TotalW = $clog2(Lists * (Depth + 1));
 
-  logic [Lists-1:0][TotalW-1:0] list_start;
+  logic [Depth-1:0][ListW-1:0] owner_q, owner_d;
+  logic [Depth-1:0][PtrW-1:0] rank_q, rank_d;
+  logic append_store;
+  logic move;
+  logic [HoldW-1:0] move_index;
+  logic release_take;
+  logic [HoldW-1:0] release_index;
+  logic [SlotIdxW-1:0] expire_slot;
+  logic [SlotIdxW-1:0] append_slot;
+  logic [CountW-1:0] append_rank;
+  logic [Holds-1:0] timeout;
+  logic [CountW-1:0] remain_count;
+  logic [CountW-1:0] first_count;
+
+  assign append_store = u_buf.append_store;
+  assign move = u_buf.move;
+  assign move_index = u_buf.move_index;
+  assign release_take = u_buf.release_take;
+  assign release_index = u_buf.release_index;
+
+  assign expire_slot = tb_i.bin[SlotIdxW-1:0];
+  assign append_slot = append_i.bin[SlotIdxW-1:0];
+  assign append_rank = (tb_i.tick && (append_slot == expire_slot)) ? '0 : list_count[1+append_slot];
+  assign remain_count = list_count[0] - CountW'(append_store);
+  assign first_count = (tb_i.tick && !move) ? list_count[1+expire_slot] : '0;
+
+  always_comb begin
+    for (int h = 0; h < Holds; h++) begin
+      timeout[h] = tb_i.tick && hold_valid[h] && (hold_ticks[h] == TicksW'(HoldTicks - 1));
+    end
+  end
+
+  // A list joined to the free list lands behind what is left of it, and a time-out or release
+  // lands behind the expired slot of the same cycle.
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      owner_d[i] = owner_q[i];
+      rank_d[i]  = rank_q[i];
+      if (tb_i.sync) begin
+        owner_d[i] = '0;
+        rank_d[i]  = PtrW'(i);
+      end else if (owner_q[i] == '0) begin
+        if (append_store && (PtrW'(i) == list_head[0])) begin
+          owner_d[i] = ListW'(1 + append_slot);
+          rank_d[i]  = PtrW'(append_rank);
+        end else if (append_store) begin
+          rank_d[i] = rank_q[i] - 1'b1;
+        end
+      end else if (owner_q[i] <= ListW'(Slots)) begin
+        if (tb_i.tick && (owner_q[i] == ListW'(1 + expire_slot))) begin
+          if (move) begin
+            owner_d[i] = ListW'(1 + Slots + move_index);
+          end else begin
+            owner_d[i] = '0;
+            rank_d[i]  = rank_q[i] + PtrW'(remain_count);
+          end
+        end
+      end else begin
+        if (timeout[HoldW'(owner_q[i]-ListW'(1+Slots))]
+            || (release_take && (owner_q[i] == ListW'(1 + Slots + release_index)))) begin
+          owner_d[i] = '0;
+          rank_d[i]  = rank_q[i] + PtrW'(remain_count) + PtrW'(first_count);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) begin
+        owner_q[i] <= '0;
+        rank_q[i]  <= PtrW'(i);
+      end
+    end else begin
+      owner_q <= owner_d;
+      rank_q  <= rank_d;
+    end
+  end
+
+  // OWNERSHIP CHECKS
+  // Ranks run from 0 at the head to count - 1 at the tail and step by one along next pointers.
+  // With the counts adding up to 16, each list then holds exactly the entries that name it.
   logic [TotalW-1:0] total_count;
-  logic [Depth-1:0] reached;
-  logic [Lists-1:0] tail_at_end;
+  logic [Depth-1:0] entry_ranked;
+  logic [Depth-1:0] entry_linked;
+  logic [Lists-1:0] head_ranked;
   logic hold_ticks_distinct;
   logic lists_partition;
 
   always_comb begin
-    logic [PtrW-1:0] entry;
-
     total_count = '0;
     for (int l = 0; l < Lists; l++) begin
-      list_start[l] = total_count;
       total_count += TotalW'(list_count[l]);
+      head_ranked[l] = (list_count[l] == '0)
+          || ((owner_q[list_head[l]] == ListW'(l)) && (rank_q[list_head[l]] == '0));
     end
 
-    reached = '0;
-    tail_at_end = '1;
-    entry = '0;
-    for (int j = 0; j < Depth; j++) begin
-      entry = next[entry];
-      for (int l = 0; l < Lists; l++) begin
-        if ((list_count[l] != '0) && (list_start[l] == TotalW'(j))) begin
-          entry = list_head[l];
-        end
-      end
-      reached[entry] = 1'b1;
-      for (int l = 0; l < Lists; l++) begin
-        if ((list_count[l] != '0) && (list_start[l] + TotalW'(list_count[l]) == TotalW'(j + 1))
-            && (entry != list_tail[l])) begin
-          tail_at_end[l] = 1'b0;
-        end
+    for (int i = 0; i < Depth; i++) begin
+      logic [CountW-1:0] count;
+      logic [CountW-1:0] after;
+      count = list_count[owner_q[i]];
+      after = CountW'(rank_q[i]) + 1'b1;
+      entry_ranked[i] = (owner_q[i] < ListW'(Lists)) && (CountW'(rank_q[i]) < count);
+      if (after == count) begin
+        entry_linked[i] = (list_tail[owner_q[i]] == PtrW'(i));
+      end else begin
+        entry_linked[i] = (owner_q[next[i]] == owner_q[i]) && (rank_q[next[i]] == PtrW'(after));
       end
     end
 
@@ -133,7 +210,8 @@ module plt_buf_formal
     end
   end
 
-  assign lists_partition = (total_count == TotalW'(Depth)) && (&reached) && (&tail_at_end);
+  assign lists_partition = (total_count == TotalW'(Depth)) && (&entry_ranked) && (&entry_linked)
+      && (&head_ranked);
 
 `ifdef FORMAL
   // Start from reset
@@ -149,8 +227,9 @@ module plt_buf_formal
     end
     if (rst_ni) begin
       assert (total_count == TotalW'(Depth));
-      assert (&reached);
-      assert (&tail_at_end);
+      assert (&entry_ranked);
+      assert (&entry_linked);
+      assert (&head_ranked);
       assert (hold_ticks_distinct);
     end
   end

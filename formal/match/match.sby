@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 30
+depth 20
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_verilog -lib <<EOT
