@@ -1,9 +1,9 @@
 [options]
-mode prove
-depth 1
+mode bmc
+depth 5
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_ram_1p plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal

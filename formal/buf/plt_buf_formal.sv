@@ -5,7 +5,7 @@ module plt_buf_formal
     parameter int unsigned Depth = 16,
     parameter int unsigned Slots = 8,
     parameter int unsigned Holds = 8,
-    parameter int unsigned HoldTicks = 4,
+    parameter int unsigned HoldTicks = 4,  // hold time-out in bins, 256 in the chip
     localparam int unsigned Lists = 1 + Slots + Holds,
     localparam int unsigned PtrW = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1),
@@ -84,7 +84,7 @@ module plt_buf_formal
   // OWNER SHADOW
   // Every entry carries the list it is on and its rank from that list's head, moved by the
   // buffer's own list events. The checks below are then local to one entry or one list, which
-  // lets 1-step induction close where a full walk of every list would not.
+  // keeps each step of the proof far smaller than a walk of every list.
   localparam int unsigned ListW = $clog2(Lists);
   localparam int unsigned SlotIdxW = $clog2(Slots);
   localparam int unsigned HoldW = $clog2(Holds);
