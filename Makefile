@@ -134,7 +134,7 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # FORMAL
 # formal/buf: exclusive list ownership of the hit buffer at 16 entries, 8 bins and 8 holds,
 # bounded at 5 cycles from reset. formal/match: frame order of the trigger queue at 4 entries and
-# 2 skip records, bounded at 20 cycles from reset. Each proof has its own folder in formal/ and in
+# 2 skip records, bounded at 24 cycles from reset. Each proof has its own folder in formal/ and in
 # $(BUILD)/formal. sby exits nonzero on a failed, undecided or timed-out proof, so either one
 # fails the target.
 FORMAL_PROOFS := buf match
