@@ -1,7 +1,16 @@
-// Formal harness for the hit buffer at 16 entries and 8 bins.
+// List ownership harness for the hit buffer at 16 entries and 8 bins.
 module plt_buf_formal
   import plt_pkg::*;
-(
+#(
+    parameter int unsigned Depth = 16,
+    parameter int unsigned Slots = 8,
+    parameter int unsigned Holds = 8,
+    parameter int unsigned HoldTicks = 4,  // hold time-out in bins, 256 in the chip
+    localparam int unsigned Lists = 1 + Slots + Holds,
+    localparam int unsigned PtrW = $clog2(Depth),
+    localparam int unsigned CountW = $clog2(Depth + 1),
+    localparam int unsigned TicksW = $clog2(HoldTicks)
+) (
     input logic                           clk_i,
     input logic                           rst_ni,
     input timebase_t                      tb_i,
@@ -20,9 +29,10 @@ module plt_buf_formal
   walk_beat_t walk_beat;
 
   plt_buf #(
-      .Depth(16),
-      .Slots(8),
-      .Holds(8)
+      .Depth(Depth),
+      .Slots(Slots),
+      .Holds(Holds),
+      .HoldTicks(HoldTicks)
   ) u_buf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
@@ -40,6 +50,170 @@ module plt_buf_formal
       .walk_ready_i    (walk_ready_i)
   );
 
+  // LISTS
+  // The free list is list 0, bin slots follow, then hold entries. An idle hold entry counts as
+  // an empty list, whatever its stale fields say.
+  logic [Lists-1:0][PtrW-1:0] list_head;
+  logic [Lists-1:0][PtrW-1:0] list_tail;
+  logic [Lists-1:0][CountW-1:0] list_count;
+  logic [Depth-1:0][PtrW-1:0] next;
+  logic [Holds-1:0] hold_valid;
+  logic [Holds-1:0][TicksW-1:0] hold_ticks;
+
+  always_comb begin
+    list_head[0]  = u_buf.free_q.head;
+    list_tail[0]  = u_buf.free_q.tail;
+    list_count[0] = u_buf.free_q.count;
+    for (int s = 0; s < Slots; s++) begin
+      list_head[1+s]  = u_buf.slot_q[s].list.head;
+      list_tail[1+s]  = u_buf.slot_q[s].list.tail;
+      list_count[1+s] = u_buf.slot_q[s].list.count;
+    end
+    for (int h = 0; h < Holds; h++) begin
+      hold_valid[h] = u_buf.hold_q[h].valid;
+      hold_ticks[h] = u_buf.hold_q[h].ticks;
+      list_head[1+Slots+h] = u_buf.hold_q[h].list.head;
+      list_tail[1+Slots+h] = u_buf.hold_q[h].list.tail;
+      list_count[1+Slots+h] = hold_valid[h] ? u_buf.hold_q[h].list.count : '0;
+    end
+    for (int i = 0; i < Depth; i++) begin
+      next[i] = u_buf.next_q[i];
+    end
+  end
+
+  // OWNER SHADOW
+  // Every entry carries the list it is on and its rank from that list's head, moved by the
+  // buffer's own list events. The checks below are then local to one entry or one list, which
+  // keeps each step of the proof far smaller than a walk of every list.
+  localparam int unsigned ListW = $clog2(Lists);
+  localparam int unsigned SlotIdxW = $clog2(Slots);
+  localparam int unsigned HoldW = $clog2(Holds);
+  localparam int unsigned TotalW = $clog2(Lists * (Depth + 1));
+
+  logic [Depth-1:0][ListW-1:0] owner_q, owner_d;
+  logic [Depth-1:0][PtrW-1:0] rank_q, rank_d;
+  logic append_store;
+  logic move;
+  logic [HoldW-1:0] move_index;
+  logic release_take;
+  logic [HoldW-1:0] release_index;
+  logic [SlotIdxW-1:0] expire_slot;
+  logic [SlotIdxW-1:0] append_slot;
+  logic [CountW-1:0] append_rank;
+  logic [Holds-1:0] timeout;
+  logic [CountW-1:0] remain_count;
+  logic [CountW-1:0] first_count;
+
+  assign append_store = u_buf.append_store;
+  assign move = u_buf.move;
+  assign move_index = u_buf.move_index;
+  assign release_take = u_buf.release_take;
+  assign release_index = u_buf.release_index;
+
+  assign expire_slot = tb_i.bin[SlotIdxW-1:0];
+  assign append_slot = append_i.bin[SlotIdxW-1:0];
+  assign append_rank = (tb_i.tick && (append_slot == expire_slot)) ? '0 : list_count[1+append_slot];
+  assign remain_count = list_count[0] - CountW'(append_store);
+  assign first_count = (tb_i.tick && !move) ? list_count[1+expire_slot] : '0;
+
+  always_comb begin
+    for (int h = 0; h < Holds; h++) begin
+      timeout[h] = tb_i.tick && hold_valid[h] && (hold_ticks[h] == TicksW'(HoldTicks - 1));
+    end
+  end
+
+  // A list joined to the free list lands behind what is left of it, and a time-out or release
+  // lands behind the expired slot of the same cycle.
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      owner_d[i] = owner_q[i];
+      rank_d[i]  = rank_q[i];
+      if (tb_i.sync) begin
+        owner_d[i] = '0;
+        rank_d[i]  = PtrW'(i);
+      end else if (owner_q[i] == '0) begin
+        if (append_store && (PtrW'(i) == list_head[0])) begin
+          owner_d[i] = ListW'(1 + append_slot);
+          rank_d[i]  = PtrW'(append_rank);
+        end else if (append_store) begin
+          rank_d[i] = rank_q[i] - 1'b1;
+        end
+      end else if (owner_q[i] <= ListW'(Slots)) begin
+        if (tb_i.tick && (owner_q[i] == ListW'(1 + expire_slot))) begin
+          if (move) begin
+            owner_d[i] = ListW'(1 + Slots + move_index);
+          end else begin
+            owner_d[i] = '0;
+            rank_d[i]  = rank_q[i] + PtrW'(remain_count);
+          end
+        end
+      end else begin
+        if (timeout[HoldW'(owner_q[i]-ListW'(1+Slots))]
+            || (release_take && (owner_q[i] == ListW'(1 + Slots + release_index)))) begin
+          owner_d[i] = '0;
+          rank_d[i]  = rank_q[i] + PtrW'(remain_count) + PtrW'(first_count);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int i = 0; i < Depth; i++) begin
+        owner_q[i] <= '0;
+        rank_q[i]  <= PtrW'(i);
+      end
+    end else begin
+      owner_q <= owner_d;
+      rank_q  <= rank_d;
+    end
+  end
+
+  // OWNERSHIP CHECKS
+  // Ranks run from 0 at the head to count - 1 at the tail and step by one along next pointers.
+  // With the counts adding up to 16, each list then holds exactly the entries that name it.
+  logic [TotalW-1:0] total_count;
+  logic [Depth-1:0] entry_ranked;
+  logic [Depth-1:0] entry_linked;
+  logic [Lists-1:0] head_ranked;
+  logic hold_ticks_distinct;
+  logic lists_partition;
+
+  always_comb begin
+    total_count = '0;
+    for (int l = 0; l < Lists; l++) begin
+      total_count += TotalW'(list_count[l]);
+      head_ranked[l] = (list_count[l] == '0)
+          || ((owner_q[list_head[l]] == ListW'(l)) && (rank_q[list_head[l]] == '0));
+    end
+
+    for (int i = 0; i < Depth; i++) begin
+      logic [CountW-1:0] count;
+      logic [CountW-1:0] after;
+      count = list_count[owner_q[i]];
+      after = CountW'(rank_q[i]) + 1'b1;
+      entry_ranked[i] = (owner_q[i] < ListW'(Lists)) && (CountW'(rank_q[i]) < count);
+      if (after == count) begin
+        entry_linked[i] = (list_tail[owner_q[i]] == PtrW'(i));
+      end else begin
+        entry_linked[i] = (owner_q[next[i]] == owner_q[i]) && (rank_q[next[i]] == PtrW'(after));
+      end
+    end
+
+    hold_ticks_distinct = 1'b1;
+    for (int h = 0; h < Holds; h++) begin
+      for (int g = h + 1; g < Holds; g++) begin
+        if (hold_valid[h] && hold_valid[g] && (hold_ticks[h] == hold_ticks[g])) begin
+          hold_ticks_distinct = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign lists_partition = (total_count == TotalW'(Depth)) && (&entry_ranked) && (&entry_linked)
+      && (&head_ranked);
+
+`ifdef FORMAL
   // Start from reset
   logic first_q = 1'b1;
 
@@ -51,6 +225,19 @@ module plt_buf_formal
     if (first_q) begin
       assume (!rst_ni);
     end
+    if (rst_ni) begin
+      assert (total_count == TotalW'(Depth));
+      assert (&entry_ranked);
+      assert (&entry_linked);
+      assert (&head_ranked);
+      assert (hold_ticks_distinct);
+    end
   end
+`else
+  every_entry_on_one_list :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lists_partition);
+  hold_timeouts_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_ticks_distinct);
+`endif
 
 endmodule
