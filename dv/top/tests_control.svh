@@ -1478,7 +1478,7 @@
     skew_hit_t outside[$];
     int rows[$];
     bit taken[int];
-    longint window_end[3];
+    longint window_end[4];
     int blockers = 0;
 
     while (rows.size() < 10) begin
@@ -1513,22 +1513,23 @@
         hits.push_back(blocker);
       end
 
-    // pixels 2 and 3: two in-window hits each
+    // pixels 2 and 3: two in-window hits each, in the last window, which has no blockers
     for (int d = 0; d < 2; d++)
       for (int j = 0; j < 2; j++) begin
         skew_hit_t item;
         item.row = rows[2+d];
-        item.stamp_abs = window_end[j] - 5 - d;
+        item.stamp_abs = window_end[3] - 2 * j - d;
         item.arrive_abs = item.stamp_abs + rng.range(0, 48);
         item.phase = 3;
         hits.push_back(item);
       end
 
-    // the rest of the outside hits, away from every window
+    // The rest of the outside hits, away from every window. The census checks a hit 109 bins after
+    // its bin and holds 8 waiting hits, so these go before the first blocker and no hit is dropped.
     for (int i = blockers; i < outside.size(); i++) begin
       skew_hit_t item = outside[i];
-      item.stamp_abs = base_abs + 30 + 60 * (i - blockers);
-      item.arrive_abs = item.stamp_abs + rng.range(0, 48);
+      item.stamp_abs = base_abs + 10 + 4 * (i - blockers);
+      item.arrive_abs = item.stamp_abs + rng.range(0, 8);
       item.phase = 5;
       hits.push_back(item);
     end
@@ -1605,5 +1606,8 @@
     apb_read(StatusAddr, status);
     if (status.census_overflow || census_overflow_seen)
       fail("census", model.now, "census log overflow");
+    if (status.census_drops != 0)
+      fail("census", model.now, $sformatf(
+           "%0d census hits dropped, the stimulus never has more than 8 waiting", status.census_drops));
     drain();
   endtask
