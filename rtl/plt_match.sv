@@ -10,6 +10,7 @@ module plt_match
     input  cfg_t                            cfg_i,
     input  logic          [            7:0] chip_id_i,
     input  accept_t                         accept_i,
+    input  logic                            accept_vetoed_i,   // accept_i edge vetoed upstream
     output logic                            queue_high_o,
     output logic          [QueueLevelW-1:0] queue_level_o,
     output logic                            accept_room_o,
@@ -101,7 +102,8 @@ module plt_match
 
   // ACCEPT STAGE
   accept_stage_t accept_d, accept_q;
-  logic [EventW-1:0] event_count_q;
+  logic [EventW-1:0] event_base;
+  logic [EventW-1:0] event_count_d, event_count_q;
 
   // QUEUE
   logic [QueueDepth-1:0] valid_q, valid_d;
@@ -206,10 +208,15 @@ module plt_match
   logic unused_inputs;
 
   // ACCEPT
+  // A vetoed edge takes its number ahead of a master accept in the same cycle, because the
+  // repeat rule below treats the vetoed number as a gap before the next accept.
+  assign event_base = tb_i.sync ? '0 : event_count_q;
+  assign event_count_d = event_base + EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
+
   always_comb begin
     accept_d = '0;
     accept_d.valid = accept_i.valid;
-    accept_d.event_num = tb_i.sync ? '0 : event_count_q;
+    accept_d.event_num = event_base + EventW'(accept_vetoed_i);
     accept_d.end_bin = accept_i.bin - BinW'(accept_i.latency);
     accept_d.window = clamp_window(cfg_i.window);
     accept_d.late_limit = cfg_i.late_limit;
@@ -229,17 +236,14 @@ module plt_match
       event_count_q <= '0;
     end else begin
       accept_q <= accept_d;
-      if (accept_i.valid) begin
-        event_count_q <= accept_d.event_num + 1'b1;
-      end else if (tb_i.sync) begin
-        event_count_q <= '0;
-      end
+      event_count_q <= event_count_d;
     end
   end
 
   // ALLOCATION
-  // A repeat continues the numbers of the youngest event held, so it is taken only if no sync
-  // came since that event and its repeat count has room. Otherwise a spare record starts a new run.
+  // A repeat continues the numbers of the youngest event held, so it is taken only if no sync and
+  // no vetoed edge came since that event and its repeat count has room. Otherwise a spare record
+  // starts a new run.
   assign queue_full = (count_q == QueueLevelW'(QueueDepth));
   assign skip_full = (skip_level_q >= SkipLevelW'(SkipDepth));
   assign record_full = (skip_level_q == SkipLevelW'(RecordDepth));
@@ -254,7 +258,7 @@ module plt_match
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       youngest_fresh_q <= 1'b0;
-    end else if (tb_i.sync) begin
+    end else if (tb_i.sync || accept_vetoed_i) begin
       youngest_fresh_q <= 1'b0;
     end else if (alloc_entry || alloc_skip) begin
       youngest_fresh_q <= 1'b1;
@@ -754,8 +758,10 @@ module plt_match
   logic frame_open_q;
   logic body_header0;
   logic write_owned_q;  // writer inside the entry at write_q
+  logic [EventW-1:0] event_step;  // numbers taken in the cycle
 
   assign body_header = header0_t'(body_o.data);
+  assign event_step = EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
 
   assign body_header0 = body_done && !body_o.reserve && (body_header.kind == WordHeader)
       && !body_header.second;
@@ -780,6 +786,10 @@ module plt_match
     end
   end
 
+  `PLT_ASSERT(vetoed_edge_single_pulse, accept_vetoed_i |=> !accept_vetoed_i)
+  `PLT_ASSERT(event_count_step, !tb_i.sync |=> event_count_q == $past(event_count_q + event_step))
+  `PLT_ASSERT(event_count_sync, tb_i.sync |=> event_count_q == $past(event_step))
+  `PLT_ASSERT(vetoed_edge_ends_run, accept_vetoed_i |=> !youngest_fresh_q)
   `PLT_ASSERT(queue_count_bound, count_q <= QueueLevelW'(QueueDepth))
   `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q) + 32'(draining_q))
   `PLT_ASSERT(

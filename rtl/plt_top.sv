@@ -91,6 +91,7 @@ module plt_top
 
   logic [NumCols-1:0] throttled;
   logic veto;
+  logic accept_vetoed;
 
   mask_host_req_t mask_req;
   logic mask_ack;
@@ -174,23 +175,24 @@ module plt_top
 
   // TRIGGER
   plt_trig u_trig (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_n),
-      .tb_i         (tb),
-      .cfg_i        (cfg),
-      .col_or_i     (col_or_i),
-      .fast_or_o    (fast_or_o),
-      .layer_or_i   (layer_or_i),
-      .accept_i     (accept_i),
-      .accept_o     (accept_o),
-      .ext_busy_i   (ext_busy_i),
-      .derand_high_i(derand_high),
-      .queue_high_i (queue_high),
-      .accept_room_i(accept_room),
-      .busy_o       (busy_o),
-      .accept_int_o (accept),
-      .throttled_o  (throttled),
-      .veto_o       (veto)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .tb_i           (tb),
+      .cfg_i          (cfg),
+      .col_or_i       (col_or_i),
+      .fast_or_o      (fast_or_o),
+      .layer_or_i     (layer_or_i),
+      .accept_i       (accept_i),
+      .accept_o       (accept_o),
+      .ext_busy_i     (ext_busy_i),
+      .derand_high_i  (derand_high),
+      .queue_high_i   (queue_high),
+      .accept_room_i  (accept_room),
+      .busy_o         (busy_o),
+      .accept_int_o   (accept),
+      .throttled_o    (throttled),
+      .veto_o         (veto),
+      .accept_vetoed_o(accept_vetoed)
   );
 
   // MATCH
@@ -201,6 +203,7 @@ module plt_top
       .cfg_i           (cfg),
       .chip_id_i       (chip_id_i),
       .accept_i        (accept),
+      .accept_vetoed_i (accept_vetoed),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
       .accept_room_o   (accept_room),

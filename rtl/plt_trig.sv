@@ -20,7 +20,8 @@ module plt_trig
     output logic                      busy_o,
     output accept_t                   accept_int_o,
     output logic      [  NumCols-1:0] throttled_o,
-    output logic                      veto_o
+    output logic                      veto_o,
+    output logic                      accept_vetoed_o  // accept_i edge vetoed, still numbered
 );
 
   localparam int unsigned SyncStages = 2;
@@ -172,6 +173,10 @@ module plt_trig
     end
   end
 
+  // A vetoed accept_i edge still takes an event number in plt_match. It is passed on in the cycle
+  // its accept would have taken, so it is numbered in order with the accepts around it.
+  assign accept_vetoed_o = accept_veto_q;
+
   assign unused_inputs = ^{tb_i.tick, tb_i.word_tick, tb_i.sync, tb_i.live_any, tb_i.live_max,
                            cfg_i.window, cfg_i.late_limit, cfg_i.sweep_enable, cfg_i.census_enable,
                            cfg_i.census_dwell, cfg_i.census_threshold, cfg_i.irq_enable};
@@ -179,6 +184,11 @@ module plt_trig
   // ASSERTIONS
   `PLT_ASSERT(one_accept_source, !(master_start && slave_accept_q.valid))
   `PLT_ASSERT(edge_taken_or_vetoed, !(slave_accept_q.valid && accept_veto_q))
+  `PLT_ASSERT(slave_edge_accepted_or_vetoed,
+              accept_rise && (mode == ModeSlave) |=> slave_accept_q.valid || accept_vetoed_o)
+  `PLT_ASSERT(pending_edge_vetoed, accept_rise && change_pending |=> accept_vetoed_o)
+  `PLT_ASSERT(vetoed_edge_single_pulse, accept_vetoed_o |=> !accept_vetoed_o)
+  `PLT_ASSERT(vetoed_edge_after_rise, accept_vetoed_o |-> $past(accept_rise))
   `PLT_ASSERT(veto_backlog_bound, veto_backlog_q <= VetoW'(4))
   `PLT_ASSERT(accept_int_single_pulse, accept_int_o.valid |=> !accept_int_o.valid)
   `PLT_ASSERT(accept_int_with_accept_rise, master_start == $rose(accept_o))

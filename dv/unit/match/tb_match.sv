@@ -95,6 +95,7 @@ module tb_match;
   logic [NumSlots-1:0] coverage;
   logic skipped;
   logic frame_done;
+  logic accept_vetoed = 1'b0;
 
   always #1 clk = ~clk;
 
@@ -105,6 +106,7 @@ module tb_match;
       .cfg_i           (cfg),
       .chip_id_i       (chip_id),
       .accept_i        (accept),
+      .accept_vetoed_i (accept_vetoed),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
       .accept_room_o   (accept_room),
@@ -1465,6 +1467,7 @@ module tb_match;
 
     sync_while_full();
     seal_during_repeats();
+    vetoed_edges();
 
     drain();
     repeat (20) @(posedge clk);
@@ -1694,6 +1697,147 @@ module tb_match;
       send_accept(25, 1, 25);
       wait_bins(2);
     end
+    body_ready_percent = 80;
+    seal_ready_percent = 80;
+  endtask
+
+  // A vetoed accept_i edge takes the next event number without a frame, and a later skipped accept
+  // must not repeat an event across that gap. The pulse goes out at a falling edge, away from any
+  // accept or sync, so the count here changes before the design samples it.
+  task automatic vetoed_edge();
+    @(negedge clk);
+    accept_vetoed = 1'b1;
+    event_count = (event_count + 1) % 65536;
+    youngest_fresh = 1'b0;
+    @(negedge clk);
+    accept_vetoed = 1'b0;
+    @(posedge clk);
+  endtask
+
+  task automatic vetoed_edges();
+    int first;
+    int gaps = 0;
+    int vetoes = 0;
+    int vetoes_without_room = 0;
+    int records_after_veto = 0;
+    int guard;
+    bit [15:0] previous;
+    $display("phase: vetoed accept_i edges");
+    body_stall = 1'b0;
+    body_ready_percent = 100;
+    seal_ready_percent = 100;
+    for (
+        guard = 0;
+        guard < 600 * int'(BinCycles)
+         && (queue_model != 0 || records_open != 0 || frame_ordinal != events.size());
+        guard++
+    ) begin
+      @(posedge clk);
+    end
+    first = events.size();
+
+    // Idle queue, edges two cycles apart, and numbering across syncs
+    quick_accept();
+    vetoed_edge();
+    quick_accept();
+    vetoed_edge();
+    vetoed_edge();
+    quick_accept();
+    quick_accept();
+    vetoes += 3;
+    for (int n = 0; n < 12; n++) begin
+      if (chance(40)) begin
+        vetoed_edge();
+        vetoes++;
+      end else begin
+        send_accept(random_range(25, 60), random_range(1, 8), random_range(25, 50));
+      end
+      repeat (random_range(0, 30)) @(posedge clk);
+    end
+    send_sync();
+    vetoed_edge();
+    quick_accept();
+    send_sync();
+    quick_accept();
+    vetoed_edge();
+    quick_accept();
+    vetoes += 2;
+    for (
+        guard = 0;
+        guard < 600 * int'(BinCycles)
+         && (queue_model != 0 || records_open != 0 || frame_ordinal != events.size());
+        guard++
+    ) begin
+      @(posedge clk);
+    end
+
+    // Queue and the first 16 records full, so each accept would repeat the youngest event held
+    // unless a vetoed edge came in between. Then the spare records run out and the edges are
+    // vetoed for want of room, as the trigger unit does.
+    body_stall = 1'b1;
+    for (int n = 0; n < int'(QueueDepth + SkipDepth) + 2; n++) begin
+      send_accept(60, random_range(1, 8), 50);
+    end
+    for (int n = 0; n < 60; n++) begin
+      if (!accept_room || (n % 2 == 0)) begin
+        if (!accept_room) begin
+          vetoes_without_room++;
+        end
+        vetoed_edge();
+        vetoes++;
+      end else begin
+        send_accept(60, random_range(1, 8), 50);
+        if (events[events.size()-1].kind == KindRecord && records_open > int'(SkipDepth)) begin
+          records_after_veto++;
+        end
+      end
+      if (n == 44) begin
+        send_sync();
+      end
+    end
+    wait_bins(10);
+    body_stall = 1'b0;
+    for (guard = 0; guard < 600 * int'(BinCycles) && queue_model != 0; guard++) begin
+      @(posedge clk);
+    end
+    for (int n = 0; n < 8; n++) begin
+      quick_accept();
+      vetoed_edge();
+      vetoes++;
+    end
+    for (
+        guard = 0;
+        guard < 800 * int'(BinCycles) && (frames_sealed + frames_skipped) < events.size();
+        guard++
+    ) begin
+      @(posedge clk);
+    end
+    if ((frames_sealed + frames_skipped) < events.size()) begin
+      fail($sformatf(
+           "%0d accepts but %0d frames after the vetoed edges",
+           events.size(),
+           frames_sealed + frames_skipped
+           ));
+    end
+
+    // The gaps in the numbers the frames carried, counted from the model's accept record
+    previous = 16'(events[first].event_num);
+    for (int n = first + 1; n < events.size(); n++) begin
+      if (events[n].event_num != 0 && events[n].event_num != int'(previous) + 1) begin
+        gaps++;
+      end
+      previous = 16'(events[n].event_num);
+    end
+    if (vetoes_without_room == 0 || records_after_veto == 0 || gaps == 0) begin
+      fail($sformatf(
+           "vetoed edges: %0d without room, %0d records after a veto, %0d gaps",
+           vetoes_without_room,
+           records_after_veto,
+           gaps
+           ));
+    end
+    $display("vetoed edges: %0d (%0d without room), %0d accepts, %0d gaps, %0d spare records",
+             vetoes, vetoes_without_room, events.size() - first, gaps, records_after_veto);
     body_ready_percent = 80;
     seal_ready_percent = 80;
   endtask

@@ -46,25 +46,27 @@ module tb_trig;
   accept_t accept_int;
   logic [NumCols-1:0] throttled;
   logic veto;
+  logic accept_vetoed;
 
   plt_trig u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .tb_i         (tb),
-      .cfg_i        (cfg),
-      .col_or_i     (col_or),
-      .fast_or_o    (fast_or),
-      .layer_or_i   (layer_or),
-      .accept_i     (accept_in),
-      .accept_o     (accept_out),
-      .ext_busy_i   (ext_busy),
-      .derand_high_i(derand_high),
-      .queue_high_i (queue_high),
-      .accept_room_i(room),
-      .busy_o       (busy),
-      .accept_int_o (accept_int),
-      .throttled_o  (throttled),
-      .veto_o       (veto)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .tb_i           (tb),
+      .cfg_i          (cfg),
+      .col_or_i       (col_or),
+      .fast_or_o      (fast_or),
+      .layer_or_i     (layer_or),
+      .accept_i       (accept_in),
+      .accept_o       (accept_out),
+      .ext_busy_i     (ext_busy),
+      .derand_high_i  (derand_high),
+      .queue_high_i   (queue_high),
+      .accept_room_i  (room),
+      .busy_o         (busy),
+      .accept_int_o   (accept_int),
+      .throttled_o    (throttled),
+      .veto_o         (veto),
+      .accept_vetoed_o(accept_vetoed)
   );
 
   // CLOCK AND TIME BASE
@@ -151,6 +153,7 @@ module tb_trig;
   logic group_last;
   longint decide_queue[$];
   longint veto_queue[$];
+  longint edge_veto_queue[$];  // cycles of the expected vetoed-edge pulses
   int veto_backlog;
   master_accept_t master_queue[$];
   master_accept_t unmatched[$];
@@ -177,6 +180,7 @@ module tb_trig;
   longint veto_room_master;
   longint veto_room_slave;
   longint vetoes_seen;
+  longint edge_pulses_seen;
   longint edges_driven;
   longint slave_seen;
   longint master_seen;
@@ -265,6 +269,7 @@ module tb_trig;
     if (flight_count(cyc) != 0) resets_in_flight++;
     decide_queue.delete();
     veto_queue.delete();
+    edge_veto_queue.delete();
     veto_backlog = 0;
     master_queue.delete();
     unmatched.delete();
@@ -287,7 +292,8 @@ module tb_trig;
     bin_hist[slot(cyc)] = bin_q;
 
     if (!rst_n) begin
-      if (accept_out || fast_or || busy || veto || accept_int.valid || (throttled != '0)) begin
+      if (accept_out || fast_or || busy || veto || accept_vetoed || accept_int.valid
+          || (throttled != '0)) begin
         fail("outputs not quiet in reset");
       end
       return;
@@ -312,6 +318,19 @@ module tb_trig;
     end
     if (veto) veto_backlog--;
     if (veto) vetoes_seen++;
+
+    // One pulse for every vetoed accept_i edge, in the cycle its accept would have come
+    begin
+      logic expect_edge_veto = 1'b0;
+      if ((edge_veto_queue.size() != 0) && (edge_veto_queue[0] == cyc)) begin
+        void'(edge_veto_queue.pop_front());
+        expect_edge_veto = 1'b1;
+      end
+      if (accept_vetoed !== expect_edge_veto) begin
+        fail($sformatf("accept_vetoed_o %b, expected %b", accept_vetoed, expect_edge_veto));
+      end
+      if (accept_vetoed) edge_pulses_seen++;
+    end
 
     while ((master_queue.size() != 0) && (master_queue[0].due + PulseCycles <= cyc)) begin
       void'(master_queue.pop_front());
@@ -576,10 +595,12 @@ module tb_trig;
     accept_rise = accept_hist[slot(cyc-SyncCycles)] && !accept_hist[slot(cyc-SyncCycles-1)];
     if (accept_rise && (mode_active == ModeMaster) && pending) begin
       veto_queue.push_back(cyc + 1);
+      edge_veto_queue.push_back(cyc + 1);
       veto_accept_edge++;
     end
     if (accept_rise && (mode_active == ModeSlave) && !room) begin
       veto_queue.push_back(cyc + 1);
+      edge_veto_queue.push_back(cyc + 1);
       veto_room_slave++;
     end
 
@@ -725,6 +746,7 @@ module tb_trig;
     longint slave_start;
     longint master_start;
     longint edge_vetoes_start;
+    longint edge_pulses_start;
     int in_flight;
 
     quiet_knobs();
@@ -747,6 +769,7 @@ module tb_trig;
     slave_start = slave_seen;
     master_start = master_seen;
     edge_vetoes_start = veto_accept_edge;
+    edge_pulses_start = edge_pulses_seen;
     slave_traffic = 1;
     setting.mode = ModeSlave;
     change_cfg(setting);
@@ -762,6 +785,14 @@ module tb_trig;
     if (unmatched.size() != 0) fail("accepts in flight never left");
     if (veto_accept_edge == edge_vetoes_start) fail("no accept_i edge met the pending change");
     if (slave_seen == slave_start) fail("no slave accept after the change");
+    if (edges_driven != (slave_seen - slave_start) + (edge_pulses_seen - edge_pulses_start)) begin
+      fail($sformatf(
+           "%0d accept_i edges, %0d slave accepts and %0d vetoed-edge pulses",
+           edges_driven,
+           slave_seen - slave_start,
+           edge_pulses_seen - edge_pulses_start
+           ));
+    end
     if (!with_tracks && (edges_driven != (slave_seen - slave_start) + (vetoes_seen - vetoes_start)))
     begin
       fail($sformatf(
@@ -808,6 +839,7 @@ module tb_trig;
     room = 1'b1;
     room_rate = 0;
     vetoes_seen = 0;
+    edge_pulses_seen = 0;
     edges_driven = 0;
     slave_seen = 0;
     master_seen = 0;
@@ -1006,6 +1038,14 @@ module tb_trig;
     $display("vetoes: dead time %0d, busy %0d, ext_busy %0d, settings pending %0d (%0d in flight)",
              veto_dead, veto_busy, veto_ext, veto_change, veto_change_in_flight);
     $display("accept_i edges vetoed while a change was pending: %0d", veto_accept_edge);
+    $display("vetoed-edge pulses: %0d", edge_pulses_seen);
+    if (edge_pulses_seen != veto_accept_edge + veto_room_slave) begin
+      fail($sformatf(
+           "%0d vetoed-edge pulses for %0d vetoed accept_i edges",
+           edge_pulses_seen,
+           veto_accept_edge + veto_room_slave
+           ));
+    end
     $display("accepts vetoed for a full trigger queue: master %0d, slave %0d", veto_room_master,
              veto_room_slave);
     $display("delay line peak %0d entries, resets with accepts in flight %0d", flight_max,
