@@ -137,8 +137,11 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
   Events and frames). In slave mode this applies to the ``accept_i`` edge. In master mode it is decided
   when the accept is due, and ``accept_o`` then stays low for it.
 
-Whatever vetoes it, a coincidence, a due accept or an ``accept_i`` edge that is vetoed is not an accept. It
-gets no event number and no frame, and it is not counted in ``CNT_ACCEPT``.
+A rising edge of ``accept_i`` that is vetoed still takes its event number, so the chip's numbering stays in
+step with the tower. No frame is sent for it, and ``CNT_VETO`` counts it. The receiver sees a missing event
+number from this chip. A coincidence vetoed in master mode, or an accept due from the delay line that is
+vetoed and never appears on ``accept_o``, takes no event number, because no other chip sees it. None of these
+is an accept, and none is counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
 mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
@@ -158,15 +161,16 @@ skipped event is counted as a repeat of the youngest event held, which is a queu
 whichever was accepted last. The frame of a repeat carries its own event number and repeats that event's E
 and W with the window-unknown flag set.
 
-The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync has
-come since the youngest event held was accepted and that event has fewer than 65,535 repeats. Otherwise
-it takes one of 16 spare records, with its own event number, E and W, and becomes the youngest event held.
+The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync and no
+vetoed ``accept_i`` edge have come since the youngest event held was accepted, and that event has fewer
+than 65,535 repeats. Otherwise it takes one of 16 spare records, with its own event number, E and W, and
+becomes the youngest event held.
 While the queue holds 16 events and all 32 records are in use, there is no room, and accepts are vetoed
 (see Triggers) until a record or an entry is freed.
 
 Every accept yields exactly one frame, and frames leave in accept order. The event number of every frame
-is the number after that of the previous accept, and the first accept after a reset or a sync gets 0. This
-holds whether the accept got a queue entry, a record or a repeat.
+is the number after that of the previous accept or vetoed ``accept_i`` edge, and the first of them after a
+reset or a sync gets 0. This holds whether the accept got a queue entry, a record or a repeat.
 
 **Close and read.** An event closes at the bin tick at which the age of E passes the event's late limit.
 From then on every hit of its window is either stored or flagged late. Closed events are read in queue
@@ -334,8 +338,11 @@ Late-limit write and a hit in the capture pipeline         The value in the hit'
 L, W or late-limit write and an accept                     The values in the cycle the accept is registered
                                                            are used. A write within 4 cycles of an accept
                                                            may fall on either side.
-``accept_i`` and ``sync_i`` sampled within 4 cycles of     The order is free. The accept is numbered either
-each other                                                 before or after the sync.
+``accept_i`` and ``sync_i`` sampled within 4 cycles of     The order is free. The accept, or the vetoed
+each other                                                 edge, is numbered either before or after the
+                                                           sync.
+``accept_i`` edge vetoed while a change is pending, and    The order is free. The vetoed edge is numbered
+``accept_o`` rising, within 4 cycles of each other         either before or after the accept.
 Accept and a window bin leaving the horizon in one cycle   The bin is held, as at any other expiry.
 Two accepts with overlapping windows                       Each frame holds every hit of its window.
 Sync while events are pending                              Every unread window bin is flagged truncated, and
@@ -354,6 +361,6 @@ events are still sent, with the flags given above and the event numbers they wer
 
 A sync does not wait for the trigger queue or the skipped events to drain. The first accept after it gets
 event number 0 even when the queue and the first 16 records are full, because it then takes a spare record
-instead of repeating an event from before the sync. Because a vetoed ``accept_i`` edge gets no event
-number, the tower should send a sync after a change of mode, and after any ``CNT_VETO`` increase in slave
-mode, before it relies on the chip's event numbers again.
+instead of repeating an event from before the sync. A change of mode can leave the chip's numbering apart
+from that of the other chips, so the tower should send a sync after it before it relies on the chip's event
+numbers again.
