@@ -137,10 +137,12 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
   Events and frames). In slave mode this applies to the ``accept_i`` edge. In master mode it is decided
   when the accept is due, and ``accept_o`` then stays low for it.
 
-A rising edge of ``accept_i`` that is vetoed still takes its event number, so the chip's numbering stays in
-step with the tower. No frame is sent for it, and ``CNT_VETO`` counts it. The receiver sees a missing event
-number from this chip. A coincidence vetoed in master mode, or an accept due from the delay line that is
-vetoed and never appears on ``accept_o``, takes no event number, because no other chip sees it. None of these
+A rising edge of ``accept_i`` that is vetoed in slave mode still takes its event number, so the chip's
+numbering stays in step with the tower. No frame is sent for it, and ``CNT_VETO`` counts it. The receiver
+sees a missing event number from this chip. An ``accept_i`` edge vetoed while a change to slave mode is
+pending takes no event number, because it cannot be told apart from the echo of the chip's own
+``accept_o``. A coincidence vetoed in master mode, or an accept due from the delay line that is vetoed and
+never appears on ``accept_o``, takes no event number either, because no other chip sees it. None of these
 is an accept, and none is counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
@@ -341,8 +343,6 @@ L, W or late-limit write and an accept                     The values in the cyc
 ``accept_i`` and ``sync_i`` sampled within 4 cycles of     The order is free. The accept, or the vetoed
 each other                                                 edge, is numbered either before or after the
                                                            sync.
-``accept_i`` edge vetoed while a change is pending, and    The order is free. The vetoed edge is numbered
-``accept_o`` rising, within 4 cycles of each other         either before or after the accept.
 Accept and a window bin leaving the horizon in one cycle   The bin is held, as at any other expiry.
 Two accepts with overlapping windows                       Each frame holds every hit of its window.
 Sync while events are pending                              Every unread window bin is flagged truncated, and

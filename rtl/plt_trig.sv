@@ -21,7 +21,7 @@ module plt_trig
     output accept_t                   accept_int_o,
     output logic      [  NumCols-1:0] throttled_o,
     output logic                      veto_o,
-    output logic                      accept_vetoed_o  // accept_i edge vetoed, still numbered
+    output logic                      accept_vetoed_o  // accept_i edge vetoed in slave mode
 );
 
   localparam int unsigned SyncStages = 2;
@@ -40,6 +40,7 @@ module plt_trig
   logic coinc_veto;
   logic head_veto;
   logic accept_veto_q;
+  logic accept_numbered_q;
   logic [VetoW-1:0] veto_total;
   logic [VetoW-1:0] veto_backlog_q;
 
@@ -133,6 +134,7 @@ module plt_trig
       bin_history_q  <= '0;
       slave_accept_q <= '0;
       accept_veto_q  <= 1'b0;
+      accept_numbered_q <= 1'b0;
     end else begin
       accept_last_q <= accept_sync;
       bin_history_q[0] <= tb_i.bin;
@@ -143,6 +145,7 @@ module plt_trig
       slave_accept_q.bin <= bin_history_q[SyncStages-1];
       slave_accept_q.latency <= latency;
       accept_veto_q <= accept_rise && (change_pending || ((mode == ModeSlave) && !accept_room_i));
+      accept_numbered_q <= accept_rise && (mode == ModeSlave) && !accept_room_i;
     end
   end
 
@@ -173,9 +176,10 @@ module plt_trig
     end
   end
 
-  // A vetoed accept_i edge still takes an event number in plt_match. It is passed on in the cycle
-  // its accept would have taken, so it is numbered in order with the accepts around it.
-  assign accept_vetoed_o = accept_veto_q;
+  // An accept_i edge vetoed in slave mode still takes an event number in plt_match, in the cycle its
+  // accept would have taken, so it is numbered in order with the accepts around it. An edge met by
+  // a pending change to slave mode is counted only, because it may be the echo of our own accept_o.
+  assign accept_vetoed_o = accept_numbered_q;
 
   assign unused_inputs = ^{tb_i.tick, tb_i.word_tick, tb_i.sync, tb_i.live_any, tb_i.live_max,
                            cfg_i.window, cfg_i.late_limit, cfg_i.sweep_enable, cfg_i.census_enable,
@@ -186,7 +190,8 @@ module plt_trig
   `PLT_ASSERT(edge_taken_or_vetoed, !(slave_accept_q.valid && accept_veto_q))
   `PLT_ASSERT(slave_edge_accepted_or_vetoed,
               accept_rise && (mode == ModeSlave) |=> slave_accept_q.valid || accept_vetoed_o)
-  `PLT_ASSERT(pending_edge_vetoed, accept_rise && change_pending |=> accept_vetoed_o)
+  `PLT_ASSERT(pending_edge_vetoed, accept_rise && change_pending |=> accept_veto_q && !accept_vetoed_o)
+  `PLT_ASSERT(numbered_edge_vetoed, accept_vetoed_o |-> accept_veto_q)
   `PLT_ASSERT(vetoed_edge_single_pulse, accept_vetoed_o |=> !accept_vetoed_o)
   `PLT_ASSERT(vetoed_edge_after_rise, accept_vetoed_o |-> $past(accept_rise))
   `PLT_ASSERT(veto_backlog_bound, veto_backlog_q <= VetoW'(4))

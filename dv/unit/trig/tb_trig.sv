@@ -595,7 +595,6 @@ module tb_trig;
     accept_rise = accept_hist[slot(cyc-SyncCycles)] && !accept_hist[slot(cyc-SyncCycles-1)];
     if (accept_rise && (mode_active == ModeMaster) && pending) begin
       veto_queue.push_back(cyc + 1);
-      edge_veto_queue.push_back(cyc + 1);
       veto_accept_edge++;
     end
     if (accept_rise && (mode_active == ModeSlave) && !room) begin
@@ -785,11 +784,13 @@ module tb_trig;
     if (unmatched.size() != 0) fail("accepts in flight never left");
     if (veto_accept_edge == edge_vetoes_start) fail("no accept_i edge met the pending change");
     if (slave_seen == slave_start) fail("no slave accept after the change");
-    if (edges_driven != (slave_seen - slave_start) + (edge_pulses_seen - edge_pulses_start)) begin
+    if (edges_driven != (slave_seen - slave_start) + (veto_accept_edge - edge_vetoes_start)
+        + (edge_pulses_seen - edge_pulses_start)) begin
       fail($sformatf(
-           "%0d accept_i edges, %0d slave accepts and %0d vetoed-edge pulses",
+           "%0d accept_i edges, %0d slave accepts, %0d vetoed while pending, %0d numbered vetoes",
            edges_driven,
            slave_seen - slave_start,
+           veto_accept_edge - edge_vetoes_start,
            edge_pulses_seen - edge_pulses_start
            ));
     end
@@ -1039,11 +1040,11 @@ module tb_trig;
              veto_dead, veto_busy, veto_ext, veto_change, veto_change_in_flight);
     $display("accept_i edges vetoed while a change was pending: %0d", veto_accept_edge);
     $display("vetoed-edge pulses: %0d", edge_pulses_seen);
-    if (edge_pulses_seen != veto_accept_edge + veto_room_slave) begin
+    if (edge_pulses_seen != veto_room_slave) begin
       fail($sformatf(
-           "%0d vetoed-edge pulses for %0d vetoed accept_i edges",
+           "%0d vetoed-edge pulses for %0d accept_i edges vetoed in slave mode",
            edge_pulses_seen,
-           veto_accept_edge + veto_room_slave
+           veto_room_slave
            ));
     end
     $display("accepts vetoed for a full trigger queue: master %0d, slave %0d", veto_room_master,
