@@ -255,6 +255,15 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - None in the design. The register description says so. The glitch is corrected and counted a cycle
        later.
      - ``unit-ctl`` (voter glitch)
+   * - C15
+     - Slave mode, link stalled, queue and all 32 skip records full. The tower sends accept n + 1 to every
+       chip and this chip vetoes it without a number. Its next frame carries n + 1 where the other chips
+       carry n + 2, so the tower combines frames of different events until the next sync.
+     - high
+     - An ``accept_i`` edge vetoed in slave mode takes its event number and sends no frame. It also ends
+       a repeat run, so a later skipped accept takes a record of its own. An edge met by a pending change
+       to slave mode is counted only, because it may be the echo of the chip's own ``accept_o``.
+     - ``unit-trig``, ``unit-match`` (vetoed edges), ``mode_change``
    * - X1
      - L = 100, W = 8, an event with no hits. 64 streams at about 8 cycles each take over 500 cycles, while
        the oldest window bin expires 168 cycles after the accept, so even empty events use hold entries
