@@ -191,7 +191,6 @@ module tb_top;
   always @(posedge clk) begin
     if (model != null && model.now >= cycle_limit) begin
       model.report(test_name);
-    report_probe();
       $fatal(1, "FAIL %s: watchdog after %0d cycles, %0d events without frame", test_name,
              model.now, model.pending.size());
     end
@@ -1298,6 +1297,7 @@ module tb_top;
     endcase
 
     model.report(test_name);
+    report_probe();
     u_matrix.report();
     $display("  host: %0d accesses; link: %0d words logged, %0d with flipped bits", u_apb.accesses,
              u_serdes.words, u_serdes.flipped_words);
