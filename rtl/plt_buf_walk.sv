@@ -203,6 +203,7 @@ module plt_buf_walk
   // HEAD OF THE QUEUE
   request_t head;
   logic head_valid;
+  logic head_last;
   logic [CountW-1:0] head_count;
   logic head_truncated;
   logic reads_left;
@@ -215,6 +216,7 @@ module plt_buf_walk
 
   assign head = request_q[0];
   assign head_valid = (count_q != '0);
+  assign head_last = head.last && !bin_claimed(walk_req_i.claim, head.bin);
 
   assign slot_index_o = head.location.index[SlotIdxW-1:0];
   assign hold_index_o = head.location.index[HoldW-1:0];
@@ -242,7 +244,7 @@ module plt_buf_walk
   assign reads_left = head.location.valid && (head_count != '0);
   assign expired = !head.location.valid && !finished_q && (!started_q || (remaining_q != '0));
   assign last_read = issue_read && (head_count == CountW'(1));
-  assign head_done = head_valid && head.last && head.location.valid && !head.location.hold
+  assign head_done = head_valid && head_last && head.location.valid && !head.location.hold
       && (head_count == '0);
   assign ptr_o = cursor;
   assign read_o = issue_read;
@@ -258,7 +260,7 @@ module plt_buf_walk
 
   // The last reader gives its hold entry back once its reads are issued, so the hits it still
   // streams are already out of the list.
-  assign release_now = head.last && head.location.valid && head.location.hold
+  assign release_now = head_last && head.location.valid && head.location.hold
       && !later_reader_in_hold && !release_pending && (last_read || issue_eos);
 
   // ISSUE
@@ -374,6 +376,9 @@ module plt_buf_walk
       end
       tracked[e] = request_q[e];
       tracked[e].location = location;
+      if (bin_claimed(walk_req_i.claim, request_q[e].bin)) begin
+        tracked[e].last = 1'b0;
+      end
     end
     if (release_now) begin
       tracked[0].location.valid = 1'b0;
@@ -494,6 +499,15 @@ module plt_buf_walk
 
   assign eos_out = walk_valid_o && walk_ready_i && walk_beat_o.eos;
 
+  // Slots alias every Slots bins, so a claim can drop a tag that was still good. That only
+  // costs a hold entry.
+  function automatic logic tag_dropped(input logic [SlotIdxW-1:0] slot);
+    logic [SlotIdxW-1:0] distance;
+    distance = walk_req_i.claim.end_bin[SlotIdxW-1:0] - slot;
+    return tb_i.sync || (tb_i.tick && (slot == expire_slot))
+        || (walk_req_i.claim.valid && (32'(distance) < 32'(walk_req_i.claim.window)));
+  endfunction
+
   function automatic logic [TagPtrW-1:0] tag_next(input logic [TagPtrW-1:0] ptr);
     return (ptr == TagPtrW'(Tags - 1)) ? '0 : ptr + 1'b1;
   endfunction
@@ -544,19 +558,20 @@ module plt_buf_walk
     end
 
     if (issue_eos) begin
-      tag_d[tag_write_q].armed = head.last && head.location.valid && !head.location.hold;
+      tag_d[tag_write_q].armed = head_last && head.location.valid && !head.location.hold;
       tag_d[tag_write_q].slot = head.location.index[SlotIdxW-1:0];
       tag_write_d = tag_next(tag_write_q);
     end
 
-    // A tag stands for one bin only, so it is dropped when that bin leaves its slot.
+    // A tag stands for one bin only, so it is dropped when that bin leaves its slot. It is
+    // also dropped when a new event claims the bin.
     for (int unsigned t = 0; t < Tags; t++) begin
-      if (tb_i.sync || (tb_i.tick && (tag_d[t].slot == expire_slot))) begin
+      if (tag_dropped(tag_d[t].slot)) begin
         tag_d[t].armed = 1'b0;
       end
     end
     for (int unsigned l = 0; l < HoldNeedLag; l++) begin
-      if (tb_i.sync || (tb_i.tick && (lag_d[l].slot == expire_slot))) begin
+      if (tag_dropped(lag_d[l].slot)) begin
         lag_d[l].armed = 1'b0;
       end
     end
@@ -704,7 +719,8 @@ module plt_buf_walk
   `PLT_ASSERT(one_status_per_request, 32'(count_q) == accepted_q - issued_q)
   `PLT_ASSERT(status_after_issue, eos_out |-> delivered_q < issued_q)
   `PLT_ASSERT(stream_stable, stream_waits |=> walk_valid_o && $stable(walk_beat_o))
-  `PLT_ASSERT(request_stable, request_waits |=> walk_req_valid_i && $stable(walk_req_i))
+  // A waiting request keeps its bin, and is withdrawn only once it has gone stale
+  `PLT_ASSERT(request_stable, request_waits |=> !walk_req_valid_i || $stable(walk_req_i.bin))
   `PLT_ASSERT(hit_bin_matches,
               stage_valid_q && !stage_eos_q && !(^read_word) |-> read_word.bin == stage_bin_q)
 `endif

@@ -172,6 +172,9 @@ module plt_match
   logic [QueueDepth-1:0] younger_q;
   bin_mask_t last_q;
   bin_mask_t last_d;
+  bin_mask_t last_fetch;
+  bin_claim_t claim_q;  // window of the entry allocated in the previous cycle
+  bin_claim_t claim_past_q;
 
   // HOLD REQUESTS
   logic [NumRegions-1:0] hold_need_q, hold_need_d;
@@ -549,6 +552,27 @@ module plt_match
     end
   end
 
+  // CLAIMS
+  // A new entry reaches last_q three cycles after its allocation. Requests loaded before that
+  // are cleared by the claim, and requests loaded in the two cycles after it are masked here.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      claim_past_q <= '0;
+    end else begin
+      claim_q <= '{valid: alloc_entry, end_bin: accept_q.end_bin, window: accept_q.window};
+      claim_past_q <= claim_q;
+    end
+  end
+
+  always_comb begin
+    for (int k = 0; k < WindowMax; k++) begin
+      logic [BinW-1:0] bin;
+      bin = info_q[fetch_q].end_bin - BinW'(k);
+      last_fetch[k] = last_q[k] && !bin_claimed(claim_q, bin) && !bin_claimed(claim_past_q, bin);
+    end
+  end
+
   // FETCH
   // Requests wait three cycles after the fetch entry changes or is filled, until the
   // last-reader stages have seen it.
@@ -571,11 +595,13 @@ module plt_match
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (fetch_active),
+      .tick_i          (tb_i.tick),
+      .claim_i         (claim_q),
       .end_bin_i       (info_q[fetch_q].end_bin),
       .window_i        (info_q[fetch_q].window),
       .age_i           (age_q[fetch_q]),
       .lost_i          (lost_q[fetch_q]),
-      .last_i          (last_q),
+      .last_i          (last_fetch),
       .done_o          (fetch_done),
       .delivered_o     (delivered),
       .walk_req_valid_o(walk_req_valid_o),

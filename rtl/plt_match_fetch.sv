@@ -10,6 +10,8 @@ module plt_match_fetch
     input  logic                                          clk_i,
     input  logic                                          rst_ni,
     input  logic                                          active_i,
+    input  logic                                          tick_i,
+    input  bin_claim_t                                    claim_i,
     input  logic          [      BinW-1:0]                end_bin_i,
     input  logic          [   WindowW-1:0]                window_i,
     input  logic          [      AgeW-1:0]                age_i,
@@ -37,12 +39,6 @@ module plt_match_fetch
   // label would then match the newer bin moved in at the same tick. Such bins are not requested.
   localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;
 
-  // A prefetched request can wait in front of a busy walker for any time, and its label and
-  // held flag are fixed when it is loaded. A stream whose request was taken after a sync, at the
-  // read-age limit, or not held at a whole label wrap may belong to a newer bin, so it is
-  // dropped and ends expired.
-  localparam int unsigned LabelWrap = 1 << BinW;
-
   localparam walk_beat_t ExpiredBeat = '{eos: 1'b1, status: WalkExpired, hit: '0};
 
   logic [NumRegions-1:0] fifo_in_valid;
@@ -67,47 +63,57 @@ module plt_match_fetch
     logic [CountW-1:0] finished_q;  // bins whose stream has ended
     logic [CountW-1:0] inflight_q;  // requests taken, stream not ended
     logic request_q;
-    walk_request_t request_data_q;
+    logic [BinW-1:0] request_bin_q;
+    logic request_last_q;
     logic [WindowIdxW-1:0] request_index_q;
-    logic [WindowMax-1:0] discard_q;  // streams to drop, by bin index
     logic [WindowMax-1:0] delivered_q;
     logic more;
     logic [WindowIdxW-1:0] issue_index;
+    logic [BinW-1:0] issue_bin;
     logic [BinAgeW-1:0] issue_age;
-    logic [BinAgeW-1:0] taken_age;
+    logic [BinAgeW-1:0] request_age;
     logic [WindowIdxW-1:0] end_index;
     logic drop;
+    logic stale;
     logic load;
     logic drop_push;
+    logic stale_push;
     logic request_taken;
     logic walk_end;
     logic stream_end;
-    logic discard;
     logic [$clog2(FifoDepth + 1)-1:0] unused_level;
 
     // Request side
+    // Ages count the tick in its own cycle, as the walker's bin counter does, because age_i
+    // is only updated one cycle later.
     assign more = active_i && (issued_q < window_i);
     assign issue_index = WindowIdxW'(window_i - issued_q - 1'b1);
-    assign issue_age = BinAgeW'(age_i) + BinAgeW'(issue_index);
+    assign issue_bin = end_bin_i - BinW'(issue_index);
+    assign issue_age = BinAgeW'(age_i) + BinAgeW'(issue_index) + BinAgeW'(tick_i);
     assign drop = lost_i[issue_index] || (issue_age >= BinAgeW'(ReadAgeLimit));
-    assign request_taken = request_q && walk_req_ready_i[r];
-    assign load = more && !drop && (!request_q || request_taken);
-    assign taken_age = BinAgeW'(age_i) + BinAgeW'(request_index_q);
+    assign request_age = BinAgeW'(age_i) + BinAgeW'(request_index_q) + BinAgeW'(tick_i);
 
-    // A dropped bin gets an expired status beat of its own once the streams ahead of it have
-    // ended, so the merge sees one stream per region and bin in order whatever was read.
+    // A prefetched request can wait in front of a busy walker for any time. It is withdrawn
+    // once a sync or the read-age limit has overtaken it, and answered here like a dropped bin,
+    // so the walker never resolves a label that may already name a newer bin.
+    assign stale = request_q && (lost_i[request_index_q]
+                                 || (request_age >= BinAgeW'(ReadAgeLimit)));
+    assign request_taken = request_q && !stale && walk_req_ready_i[r];
+
+    // A dropped or withdrawn bin gets an expired status beat of its own once the streams ahead
+    // of it have ended, so the merge sees one stream per region and bin in order.
     assign region_idle[r] = !request_q && (inflight_q == '0);
     assign drop_push = more && drop && region_idle[r] && fifo_in_ready[r];
+    assign stale_push = stale && (inflight_q == '0) && fifo_in_ready[r];
+    assign load = more && !drop && (!request_q || request_taken || stale_push);
 
     // Stream side
     assign end_index = WindowIdxW'(window_i - finished_q - 1'b1);
-    assign discard = discard_q[end_index];
     assign walk_ready_o[r] = (inflight_q != '0) && fifo_in_ready[r];
     assign walk_end = walk_valid_i[r] && walk_ready_o[r] && walk_beat_i[r].eos;
-    assign stream_end = walk_end || drop_push;
-    assign fifo_in_valid[r] = drop_push
-        || (walk_valid_i[r] && walk_ready_o[r] && (walk_beat_i[r].eos || !discard));
-    assign fifo_in_beat[r] = (drop_push || discard) ? ExpiredBeat : walk_beat_i[r];
+    assign stream_end = walk_end || drop_push || stale_push;
+    assign fifo_in_valid[r] = drop_push || stale_push || (walk_valid_i[r] && walk_ready_o[r]);
+    assign fifo_in_beat[r] = (drop_push || stale_push) ? ExpiredBeat : walk_beat_i[r];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -115,14 +121,13 @@ module plt_match_fetch
         finished_q <= '0;
         inflight_q <= '0;
         request_q <= 1'b0;
-        request_data_q <= '0;
+        request_bin_q <= '0;
+        request_last_q <= 1'b0;
         request_index_q <= '0;
-        discard_q <= '0;
         delivered_q <= '0;
       end else if (done_o) begin
         issued_q <= '0;
         finished_q <= '0;
-        discard_q <= '0;
         delivered_q <= '0;
       end else begin
         issued_q   <= issued_q + CountW'(load) + CountW'(drop_push);
@@ -131,27 +136,31 @@ module plt_match_fetch
         if (stream_end) begin
           delivered_q[end_index] <= 1'b1;
         end
-        if (request_taken) begin
-          discard_q[request_index_q] <= lost_i[request_index_q]
-              || (taken_age >= BinAgeW'(ReadAgeLimit))
-              || (!request_data_q.held && (taken_age >= BinAgeW'(LabelWrap)));
-        end
         if (load) begin
           request_q <= 1'b1;
           request_index_q <= issue_index;
-          request_data_q <= '{
-              bin: end_bin_i - BinW'(issue_index),
-              held: (issue_age >= BinAgeW'(Horizon)),
-              last: last_i[issue_index]
-          };
-        end else if (request_taken) begin
-          request_q <= 1'b0;
+          request_bin_q <= issue_bin;
+          request_last_q <= last_i[issue_index] && !bin_claimed(claim_i, issue_bin);
+        end else begin
+          if (request_taken || stale_push) begin
+            request_q <= 1'b0;
+          end
+          if (bin_claimed(claim_i, request_bin_q)) begin
+            request_last_q <= 1'b0;
+          end
         end
       end
     end
 
-    assign walk_req_valid_o[r] = request_q;
-    assign walk_req_o[r] = request_data_q;
+    // The held flag follows the age while the request waits, so a label that wraps past 256
+    // bins still points at its hold entry.
+    assign walk_req_valid_o[r] = request_q && !stale;
+    assign walk_req_o[r] = '{
+            bin: request_bin_q,
+            held: (request_age >= BinAgeW'(Horizon)),
+            last: request_last_q && !bin_claimed(claim_i, request_bin_q),
+            claim: claim_i
+        };
     assign delivered_o[r] = delivered_q;
     assign finished[r] = finished_q;
 
@@ -175,27 +184,40 @@ module plt_match_fetch
     `PLT_ASSERT(streams_accounted, issued_q == finished_q + inflight_q + CountW'(request_q))
     `PLT_ASSERT(issued_in_window, active_i |-> issued_q <= window_i)
     `PLT_ASSERT(idle_at_done, done_o |-> region_idle[r] && (issued_q == window_i))
-    `PLT_COVER(stream_discarded, walk_valid_i[r] && walk_ready_o[r] && discard)
+    `PLT_COVER(stale_request_answered, stale_push)
+    `PLT_COVER(stale_behind_walks, stale && (inflight_q != '0))
     `PLT_COVER(bin_dropped_behind_walks, more && drop && !region_idle[r])
   end
 
   `PLT_COVER(requests_back_to_back, |(walk_req_valid_o & walk_req_ready_i & $past
              (walk_req_valid_o & walk_req_ready_i)))
 
-  // Checked outside the region loop, where Verilator 5.052 gave wrong $past values for it.
+  // A waiting request keeps its bin. Its held and last flags may change, and it is withdrawn
+  // only when it has gone stale. Checked outside the region loop, where Verilator 5.052 gave
+  // wrong $past values for it.
   function automatic logic requests_held(
       logic [NumRegions-1:0] waiting, logic [NumRegions-1:0] valid,
-      walk_request_t [NumRegions-1:0] previous, walk_request_t [NumRegions-1:0] current);
+      walk_request_t [NumRegions-1:0] previous, walk_request_t [NumRegions-1:0] current,
+      logic [NumRegions-1:0] withdrawn);
     for (int r = 0; r < NumRegions; r++) begin
-      if (waiting[r] && (!valid[r] || (previous[r] != current[r]))) begin
+      logic changed;
+      changed = (previous[r].bin != current[r].bin) || (current[r].last && !previous[r].last);
+      if (waiting[r] && (valid[r] ? changed : !withdrawn[r])) begin
         return 1'b0;
       end
     end
     return 1'b1;
   endfunction
 
+  logic [NumRegions-1:0] request_stale;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_stale
+    assign request_stale[r] = g_region[r].stale;
+  end
+
   `PLT_ASSERT(request_stable, requests_held($past(walk_req_valid_o & ~walk_req_ready_i),
-                                            walk_req_valid_o, $past(walk_req_o), walk_req_o))
+                                            walk_req_valid_o, $past(walk_req_o), walk_req_o,
+                                            request_stale))
 
   // MERGE
   always_comb begin

@@ -140,11 +140,26 @@ package plt_pkg;
   } census_tap_t;
 
   // BUFFER WALKER
+  // The window of an event allocated one cycle earlier. Its bins are younger than the horizon,
+  // so only requests and delivery tags of live bins can lose their last-reader flag to it.
+  typedef struct packed {
+    logic valid;
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+  } bin_claim_t;
+
   typedef struct packed {
     logic [BinW-1:0] bin;
     logic held;  // the bin has left the horizon, read it from the hold table
     logic last;  // no later event reads this bin, free a held bin after the read
+    bin_claim_t claim;  // sideband, valid with or without a request
   } walk_request_t;
+
+  function automatic logic bin_claimed(bin_claim_t claim, logic [BinW-1:0] bin);
+    logic [BinW-1:0] distance;
+    distance = claim.end_bin - bin;
+    return claim.valid && (distance < BinW'(claim.window));
+  endfunction
 
   typedef enum logic [1:0] {
     WalkComplete  = 2'd0,

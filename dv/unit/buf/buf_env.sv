@@ -384,6 +384,7 @@ module buf_env
     int roll;
     int h;
     int age;
+    request = '0;
     request.last = chance(knobs.last_pct);
     request.held = 0;
     roll = $urandom_range(99);
@@ -1054,7 +1055,7 @@ module buf_env
     // Empty streams back to back
     script_done.delete();
     for (int i = 0; i < 64; i++) begin
-      script.push_back('{bin: tb.bin - BinW'(i % 3), held: 1'b0, last: 1'b0});
+      script.push_back('{bin: tb.bin - BinW'(i % 3), held: 1'b0, last: 1'b0, claim: '0});
     end
     drain();
     latency_max = 0;
@@ -1082,8 +1083,9 @@ module buf_env
     for (int k = 0; k < 8; k++) fill_bin(16, filled[k]);
     script_done.delete();
     for (int k = 0; k < 8; k++) begin
-      script.push_back('{bin: filled[k], held: 1'b0, last: 1'b0});
-      if (k == 3) script.push_back('{bin: tb.bin - BinW'(Slots - 2), held: 1'b0, last: 1'b0});
+      script.push_back('{bin: filled[k], held: 1'b0, last: 1'b0, claim: '0});
+      if (k == 3)
+        script.push_back('{bin: tb.bin - BinW'(Slots - 2), held: 1'b0, last: 1'b0, claim: '0});
     end
     drain();
     hits = 0;
@@ -1115,14 +1117,15 @@ module buf_env
     // Requests while the output stalls
     script_ready = 0;
     for (int i = 0; i < 8; i++) begin
-      script.push_back('{bin: tb.bin - BinW'(Slots - 2), held: 1'b0, last: 1'b0});
+      script.push_back('{bin: tb.bin - BinW'(Slots - 2), held: 1'b0, last: 1'b0, claim: '0});
     end
     idle(100);
     taken_on_status = walks.size();
     script_ready = 1;
     drain();
     script_ready = 0;
-    for (int k = 0; k < 6; k++) script.push_back('{bin: filled[k], held: 1'b0, last: 1'b0});
+    for (int k = 0; k < 6; k++)
+      script.push_back('{bin: filled[k], held: 1'b0, last: 1'b0, claim: '0});
     idle(300);
     taken_on_hits = walks.size();
     while (request_open() || (walks.size() != 0)) begin
@@ -1154,8 +1157,8 @@ module buf_env
     fill_bin(8, head_bin);
     wait_expiry(moving, 5);
     script_ready = 0;
-    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0});
-    script.push_back('{bin: moving, held: 1'b0, last: 1'b0});
+    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0, claim: '0});
+    script.push_back('{bin: moving, held: 1'b0, last: 1'b0, claim: '0});
     idle(5);
     tick_with_need();
     w = find_walk(moving);
@@ -1172,8 +1175,8 @@ module buf_env
     fill_bin(8, head_bin);
     wait_expiry(freed, 5);
     script_ready = 0;
-    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0});
-    script.push_back('{bin: freed, held: 1'b0, last: 1'b0});
+    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0, claim: '0});
+    script.push_back('{bin: freed, held: 1'b0, last: 1'b0, claim: '0});
     idle(6);
     script_done.delete();
     script_ready = 1;
@@ -1182,7 +1185,7 @@ module buf_env
 
     // A last reader whose status beat left the cycle before the tick
     wait_expiry(lagged[0], 14);
-    script.push_back('{bin: lagged[0], held: 1'b0, last: 1'b1});
+    script.push_back('{bin: lagged[0], held: 1'b0, last: 1'b1, claim: '0});
     w = null;
     while ((w == null) || (w.received.size() != 6)) begin
       step_script();
@@ -1204,7 +1207,7 @@ module buf_env
     // A last reader whose status beat is still in the FIFO at the tick
     wait_expiry(lagged[1], 14);
     script_done.delete();
-    script.push_back('{bin: lagged[1], held: 1'b0, last: 1'b1});
+    script.push_back('{bin: lagged[1], held: 1'b0, last: 1'b1, claim: '0});
     w = null;
     while ((w == null) || (w.received.size() != 6)) begin
       step_script();
@@ -1223,7 +1226,7 @@ module buf_env
 
     // Three cycles after the status beat, hold_need_i decides again
     wait_expiry(lagged[2], 22);
-    script.push_back('{bin: lagged[2], held: 1'b0, last: 1'b1});
+    script.push_back('{bin: lagged[2], held: 1'b0, last: 1'b1, claim: '0});
     drain();
     if (cycles_to_expiry(lagged[2]) < HoldNeedLag + 1) fail("lag case ran late");
     while (cycles_to_expiry(lagged[2]) != 0) step_script();
@@ -1238,7 +1241,7 @@ module buf_env
     idle(4);
     script_ready = 0;
     releases_before = releases_before_status;
-    script.push_back('{bin: released, held: 1'b1, last: 1'b1});
+    script.push_back('{bin: released, held: 1'b1, last: 1'b1, claim: '0});
     idle(12);
     if ((hold_lookup(
             released
@@ -1261,8 +1264,8 @@ module buf_env
       step_script();
     end
     script_ready = 0;
-    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0});
-    script.push_back('{bin: moving, held: 1'b1, last: 1'b0});
+    script.push_back('{bin: head_bin, held: 1'b0, last: 1'b0, claim: '0});
+    script.push_back('{bin: moving, held: 1'b1, last: 1'b0, claim: '0});
     idle(6);
     if (hold_lookup(moving) >= 0) fail("held bin did not time out");
     script_done.delete();

@@ -52,7 +52,7 @@ module tb_match;
     int source;  // -1 slot, hold index otherwise
     bit freed;
     bit last;
-    bit stale;  // taken at the read-age limit, the design must drop the stream
+    int label;
     event_c ev;
     int index;
     int intended;
@@ -238,7 +238,7 @@ module tb_match;
   int queue_owned_repeats = 0;
   bit skip_pipe[2] = '{1'b0, 1'b0};
   int holds_taken = 0;
-  int stale_walks = 0;
+  int stale_withdrawals = 0;  // requests taken back unread by the design
   int hold_requests = 0;
   bit cluster_next_accept = 1'b0;
   int walker_stalls = 0;
@@ -378,7 +378,7 @@ module tb_match;
     begin
       bit held_expected;
       bit last_expected;
-      held_expected = (request_basis[r] - abs_bin_of_request) >= Horizon;
+      held_expected = (abs_history[0] - abs_bin_of_request) >= Horizon;
       if (request.held != held_expected) begin
         fail(
             $sformatf(
@@ -399,7 +399,7 @@ module tb_match;
           last_expected = 1'b0;
         end
       end
-      // The flags are decided when the request is loaded, which can be long before it is taken
+      // A claim reaches the request two cycles after the accept, hence the margin
       if (held_expected && (request_rise_cycle[r] > last_sync_cycle + 6)
           && (request.last != last_expected)) begin
         fail(
@@ -425,6 +425,7 @@ module tb_match;
     walk.freed = 1'b0;
     walk.position = 0;
     walk.last = request.last;
+    walk.label = int'(request.bin);
     walk.source = -1;
     age = (int'(tb.bin) - int'(request.bin)) & 255;
     if (!request.held && live_now(age)) begin
@@ -490,11 +491,9 @@ module tb_match;
     walk.position++;
     if (ev != null) begin
       if (!beat.eos) begin
-        if (!walk.stale) begin
-          ev.streamed[k*NumRegions+r].push_back(beat.hit);
-        end
+        ev.streamed[k*NumRegions+r].push_back(beat.hit);
       end else begin
-        ev.status[k][r] = walk.stale ? WalkExpired : beat.status;
+        ev.status[k][r] = beat.status;
         ev.delivered[k][r] = 1'b1;
         ev.delivered_cycle[k][r] = cycle;
         if (ev.status[k][r] == WalkExpired) begin
@@ -935,12 +934,26 @@ module tb_match;
       frame_pulses++;
     end
 
-    // Request rise points
+    // Request rise points and withdrawals
+    // A request was decided in the cycle before it rose, against that cycle's bin.
     for (int r = 0; r < NumRegions; r++) begin
       if (walk_req_valid[r] && !request_seen[r]) begin
-        request_basis[r] = abs_history[2];
+        request_basis[r] = abs_history[1];
         request_rise_cycle[r] = cycle;
         request_seen[r] = 1'b1;
+      end
+      if (!walk_req_valid[r] && request_seen[r]) begin
+        stale_withdrawals++;
+        request_seen[r] = 1'b0;
+      end
+    end
+
+    // Claims clear the last-reader flag of queued walks, as the walker does
+    for (int r = 0; r < NumRegions; r++) begin
+      foreach (walks[r][w]) begin
+        if (bin_claimed(walk_req[r].claim, BinW'(walks[r][w].label))) begin
+          walks[r][w].last = 1'b0;
+        end
       end
     end
 
@@ -954,14 +967,12 @@ module tb_match;
         take_request(r, walk_req[r], walk);
         start_walk(r, walk_req[r], walk);
 
-        // The design ages its entry one cycle behind abs_bin, as for the request decision
-        walk.stale = (walk.ev != null) && (walk.ev.lost_sync[walk.index]
-            || (abs_history[1] - walk.intended >= int'(ReadAgeLimit))
-            || (!walk_req[r].held && (abs_history[1] - walk.intended >= 256)));
-        if (walk.stale) begin
-          stale_walks++;
+        // A request at the read-age limit must have been withdrawn
+        if ((walk.ev != null) && (abs_history[0] - walk.intended >= int'(ReadAgeLimit))) begin
+          fail($sformatf("region %0d request for bin %0d taken at age %0d", r, walk_req[r].bin,
+                         abs_history[0] - walk.intended));
         end
-        if (walk.ev != null && !walk.freed && !walk.stale && walk.abs != walk.intended) begin
+        if (walk.ev != null && !walk.freed && walk.abs != walk.intended) begin
           fail($sformatf(
                "region %0d request for bin %0d reached bin %0d instead of %0d (now %0d, rise %0d)",
                r,
@@ -1472,7 +1483,7 @@ module tb_match;
       fail($sformatf("%0d skipped pulses for %0d skipped frames", skipped_pulses, frames_skipped));
     end
     if (held_reads == 0 || repeat_frames == 0 || queue_owned_repeats == 0
-        || expired_streams == 0 || hold_refusals == 0 || spare_holds > 50 || stale_walks == 0
+        || expired_streams == 0 || hold_refusals == 0 || spare_holds > 50 || stale_withdrawals == 0
         || walker_stalls == 0) begin
       fail($sformatf(
            "scenario not reached: held %0d repeats %0d/%0d expired %0d refused %0d",
@@ -1487,8 +1498,8 @@ module tb_match;
              frames_sealed, frames_skipped, repeat_frames, hits_checked);
     $display("held reads %0d holds %0d refused %0d spare %0d expired streams %0d", held_reads,
              holds_taken, hold_refusals, spare_holds, expired_streams);
-    $display("truncated bins %0d late bins %0d stale walks %0d walker stalls %0d", truncated_bins,
-             late_bins, stale_walks, walker_stalls);
+    $display("truncated bins %0d late bins %0d stale withdrawals %0d walker stalls %0d",
+             truncated_bins, late_bins, stale_withdrawals, walker_stalls);
     if (errors != 0) begin
       $fatal(1, "FAIL tb_match: %0d errors", errors);
     end
