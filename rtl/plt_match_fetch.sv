@@ -65,13 +65,15 @@ module plt_match_fetch
     logic request_q;
     logic [BinW-1:0] request_bin_q;
     logic request_last_q;
+    logic [BinAgeW-1:0] request_age_q;  // age without this cycle's tick, saturating
+    logic request_lost_q;
     logic [WindowIdxW-1:0] request_index_q;
     logic [WindowMax-1:0] delivered_q;
     logic more;
     logic [WindowIdxW-1:0] issue_index;
     logic [BinW-1:0] issue_bin;
     logic [BinAgeW-1:0] issue_age;
-    logic [BinAgeW-1:0] request_age;
+    logic request_held;
     logic [WindowIdxW-1:0] end_index;
     logic drop;
     logic stale;
@@ -91,13 +93,15 @@ module plt_match_fetch
     assign issue_bin = end_bin_i - BinW'(issue_index);
     assign issue_age = BinAgeW'(age_i) + BinAgeW'(issue_index) + BinAgeW'(tick_i);
     assign drop = lost_i[issue_index] || (issue_age >= BinAgeW'(ReadAgeLimit));
-    assign request_age = BinAgeW'(age_i) + BinAgeW'(request_index_q) + BinAgeW'(tick_i);
 
     // A prefetched request can wait in front of a busy walker for any time. It is withdrawn
     // once a sync or the read-age limit has overtaken it, and answered here like a dropped bin,
-    // so the walker never resolves a label that may already name a newer bin.
-    assign stale = request_q && (lost_i[request_index_q]
-                                 || (request_age >= BinAgeW'(ReadAgeLimit)));
+    // so the walker never resolves a label that may already name a newer bin. The flags are
+    // taken from registers to keep the queue entry's age off the walker's request path.
+    assign request_held = (request_age_q >= BinAgeW'(Horizon))
+        || (tick_i && (request_age_q == BinAgeW'(Horizon - 1)));
+    assign stale = request_q && (request_lost_q || (request_age_q >= BinAgeW'(ReadAgeLimit))
+                                 || (tick_i && (request_age_q == BinAgeW'(ReadAgeLimit - 1))));
     assign request_taken = request_q && !stale && walk_req_ready_i[r];
 
     // A dropped or withdrawn bin gets an expired status beat of its own once the streams ahead
@@ -123,6 +127,8 @@ module plt_match_fetch
         request_q <= 1'b0;
         request_bin_q <= '0;
         request_last_q <= 1'b0;
+        request_age_q <= '0;
+        request_lost_q <= 1'b0;
         request_index_q <= '0;
         delivered_q <= '0;
       end else if (done_o) begin
@@ -141,12 +147,20 @@ module plt_match_fetch
           request_index_q <= issue_index;
           request_bin_q <= issue_bin;
           request_last_q <= last_i[issue_index] && !bin_claimed(claim_i, issue_bin);
+          request_age_q <= issue_age;
+          request_lost_q <= 1'b0;
         end else begin
           if (request_taken || stale_push) begin
             request_q <= 1'b0;
           end
           if (bin_claimed(claim_i, request_bin_q)) begin
             request_last_q <= 1'b0;
+          end
+          if (tick_i && (request_age_q != '1)) begin
+            request_age_q <= request_age_q + 1'b1;
+          end
+          if (lost_i[request_index_q]) begin
+            request_lost_q <= 1'b1;
           end
         end
       end
@@ -157,7 +171,7 @@ module plt_match_fetch
     assign walk_req_valid_o[r] = request_q && !stale;
     assign walk_req_o[r] = '{
             bin: request_bin_q,
-            held: (request_age >= BinAgeW'(Horizon)),
+            held: request_held,
             last: request_last_q && !bin_claimed(claim_i, request_bin_q),
             claim: claim_i
         };
@@ -184,6 +198,9 @@ module plt_match_fetch
     `PLT_ASSERT(streams_accounted, issued_q == finished_q + inflight_q + CountW'(request_q))
     `PLT_ASSERT(issued_in_window, active_i |-> issued_q <= window_i)
     `PLT_ASSERT(idle_at_done, done_o |-> region_idle[r] && (issued_q == window_i))
+    `PLT_ASSERT(
+        request_age_tracks,
+        request_q && (age_i != '1) |-> request_age_q == BinAgeW'(age_i) + BinAgeW'(request_index_q))
     `PLT_COVER(stale_request_answered, stale_push)
     `PLT_COVER(stale_behind_walks, stale && (inflight_q != '0))
     `PLT_COVER(bin_dropped_behind_walks, more && drop && !region_idle[r])
