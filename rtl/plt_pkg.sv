@@ -141,7 +141,8 @@ package plt_pkg;
 
   // BUFFER WALKER
   // The window of an event allocated one cycle earlier. Its bins are younger than the horizon,
-  // so only requests and delivery tags of live bins can lose their last-reader flag to it.
+  // so it is meant for requests and delivery tags of live bins. A held bin one label wrap older
+  // matches as well, which only keeps its hold entry until the time-out.
   typedef struct packed {
     logic valid;
     logic [BinW-1:0] end_bin;
