@@ -183,8 +183,8 @@ two overlapping windows appears in both frames.
 
 **Horizon and holds.** A bin leaves the horizon when its age reaches 128. If an unfinished event still
 needs the bin, the region keeps its hits in one of 8 hold entries until the last such event has read them.
-A bin is flagged truncated if no hold entry is free, if it has been held for 256 bins, or if it is lost for
-any other reason before it is read.
+A bin is flagged truncated if no hold entry is free, if its read has not started by age 382 (a hold entry
+is freed at age 384), or if it is lost for any other reason before it is read.
 
 **Seal.** The trailer of a frame is written once its newest window bin E has left the horizon and every
 older frame has been sealed. The late flag of a bin is final at that point. The body of a frame can leave on
