@@ -284,3 +284,28 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - medium
      - None. The counting sort needs the whole stream, and the holds cover the case.
      - ``unit-match``
+   * - X4
+     - An accept at bin 127 with L = 100 and W = 8 closes at once, and the body port stalls for 147 bins.
+       The request for bin 23, prefetched at age 104 without the held flag, is taken in the tick into bin
+       279. Its age reads 255, and the walker reads the live bin with label 23 instead of hold entry 2.
+       Five hits are lost without a flag, and later hits of the live bin become late.
+     - high
+     - A waiting request's age counts the tick of its own cycle, and its held flag follows that age.
+     - ``unit-extract``
+   * - X5
+     - With a 150-bin stall the same request is taken at age 258 and sets the read bit of the live bin
+       with label 23. A request taken at age 384 to 511 reads and may release the hold entry of the bin
+       one label wrap younger.
+     - medium
+     - A request that reaches the read-age limit, or whose bin a sync has lost, is withdrawn from the
+       walker port and answered expired by the fetch, so it touches no slot, read bit or hold entry.
+     - ``unit-extract``, ``unit-match``
+   * - X6
+     - Event 1 (E = 23, W = 4) loads bins 20 to 22 as their last reader. Event 2 (E = 24, W = 4) is
+       accepted one bin later, and a 60-bin stall moves bins 21 and 22 to hold entries. Event 1 releases
+       both after its read, so event 2 loses 25 hits in bins flagged truncated while 4 hold entries are
+       free.
+     - medium
+     - Every allocation claims its window. The claim clears the last-reader flag in the fetch register,
+       in the walker's queued requests and in its delivery tags.
+     - ``unit-extract``, ``unit-match``, ``burst_l100_w8``
