@@ -92,7 +92,10 @@ module plt_match_formal
 
   // WRITER SHADOW
   // The writer takes an item when it is idle and reports done at the item's last word, after
-  // all its repeated frames. It keeps the fields it took, so they must not move in between.
+  // all its repeated frames. It samples the item fields only when it takes them, so in between
+  // no other item may be offered and the slot of a taken queue entry must keep them. A queue
+  // entry sealed during its repeated frames leaves the queue before done, which is why the offer
+  // itself may drop once the entry's trailer reserve is written.
   logic item_valid;
   logic item_done;
   logic item_done_skip;
@@ -147,6 +150,7 @@ module plt_match_formal
 
   // PROPERTIES
   logic item_held;
+  logic entry_kept;
   logic item_in_order;
   logic item_for_accept;
   logic writer_done_when_busy;
@@ -157,8 +161,12 @@ module plt_match_formal
   logic reserve_for_entry;
 
   assign item_held = !writer_busy_q
-      || (item_valid && (item_skip == taken_skip_q) && (item_event == taken_event_q)
-          && (item_repeat == taken_repeat_q));
+      || (item_valid ? ((item_skip == taken_skip_q) && (item_event == taken_event_q)
+                        && (item_repeat == taken_repeat_q))
+                     : (!taken_skip_q && entry_pushed_q));
+  assign entry_kept = !writer_busy_q || taken_skip_q
+      || ((u_match.info_q[u_match.write_q].event_num == taken_event_q)
+          && (u_match.repeat_q[u_match.write_q] == taken_repeat_q));
   assign item_in_order = !item_done || (taken_event_q == items_events_q);
   assign item_for_accept = !item_done || ((accepts_q - items_events_q) > taken_repeat_q);
   assign writer_done_when_busy = !item_done || writer_busy_q;
@@ -192,6 +200,7 @@ module plt_match_formal
       assume (entry_with_last);
       assume (reserve_for_entry);
       assert (item_held);
+      assert (entry_kept);
       assert (item_in_order);
       assert (item_for_accept);
     end
@@ -213,8 +222,21 @@ module plt_match_formal
     end
   end
 
+  // Items finished after their entry was sealed and left the queue
+  int unsigned sealed_early_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sealed_early_q <= 0;
+    end else if (item_done && !item_valid) begin
+      sealed_early_q <= sealed_early_q + 1;
+    end
+  end
+
   item_fields_held :
   assert property (@(posedge clk_i) disable iff (!rst_ni) item_held);
+  entry_slot_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) entry_kept);
   items_in_accept_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       item_done |-> taken_event_q == items_events_q);

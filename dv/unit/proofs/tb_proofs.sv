@@ -250,10 +250,13 @@ module tb_proofs;
       buf_request_taken = buf_walk_req_valid && u_buf_formal.walk_req_ready;
     end
 
-    $display("tb_proofs: %0d accepts, %0d frames", u_match_formal.accepts_q,
-             u_match_formal.frames_q);
+    $display("tb_proofs: %0d accepts, %0d frames, %0d entries sealed during their repeats",
+             u_match_formal.accepts_q, u_match_formal.frames_q, u_match_formal.sealed_early_q);
     if (u_match_formal.frames_q < 16) begin
       $fatal(1, "too few frames to exercise the queue");
+    end
+    if (u_match_formal.sealed_early_q == 0) begin
+      $fatal(1, "no entry was sealed during its repeated frames");
     end
     $display("PASS tb_proofs");
     $finish;
