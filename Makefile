@@ -143,11 +143,15 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 	fi
 
 # FORMAL
-# formal/buf: exclusive list ownership of the hit buffer at 16 entries, 8 bins and 8 holds,
-# bounded at 5 cycles from reset. formal/match: frame order of the trigger queue at 4 entries and
-# 2 skip records, bounded at 24 cycles from reset. Each proof has its own folder in formal/ and in
-# $(BUILD)/formal. sby exits nonzero on a failed, undecided or timed-out proof, so either one
-# fails the target.
+# formal/buf: exclusive list ownership of the hit buffer at 16 entries and 8 bins, with 2 hold
+# entries, a hold time-out of 3 bins and the walker cut free apart from releasing outside tick and
+# sync cycles. Bounded at 6 cycles from reset, about 30 s with bitwuzla. Its cover task shows that
+# the bound reaches a move to hold, a full hold table, a time-out in the tick of a move and the
+# release of a held list, but not an empty free list. formal/match: frame order of the trigger
+# queue at 4 entries and 2 skip records, bounded at 24 cycles from reset, about 13 minutes. Each
+# proof has its own folder in formal/, and each task its own in $(BUILD)/formal. sby exits
+# nonzero on a failed, undecided or timed-out proof or an unreached cover, so any of them fails
+# the target.
 FORMAL_PROOFS := buf match
 
 .PHONY: $(addprefix formal-,$(FORMAL_PROOFS))
@@ -156,7 +160,12 @@ formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	@mkdir -p $(BUILD)/formal
-	cd formal/$* && sby -f -d $(abspath $(BUILD))/formal/$* $*.sby
+	cd formal/$* && tasks=$$(sby --dumptasks $*.sby) && \
+	if [ -z "$$tasks" ]; then \
+	  sby -f -d $(abspath $(BUILD))/formal/$* $*.sby; \
+	else \
+	  for task in $$tasks; do sby -f -d $(abspath $(BUILD))/formal/$*_$$task $*.sby $$task || exit 1; done; \
+	fi
 
 # MUTANTS
 mutants: $(PYTHON)

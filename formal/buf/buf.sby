@@ -1,12 +1,17 @@
+[tasks]
+bmc
+cover
+
 [options]
-mode bmc
-depth 5
+bmc: mode bmc
+cover: mode cover
+depth 6
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_ram_1p plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal
+read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_ram_1p --blackboxed-module plt_buf_walk plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf.sv plt_buf_formal.sv --top plt_buf_formal
 cutpoint -blackbox
 prep -top plt_buf_formal
 

@@ -4,8 +4,10 @@ module plt_buf_formal
 #(
     parameter int unsigned Depth = 16,
     parameter int unsigned Slots = 8,
-    parameter int unsigned Holds = 8,
-    parameter int unsigned HoldTicks = 4,  // hold time-out in bins, 256 in the chip
+    // Fewer hold entries than bins of time-out, so that a short bound reaches both a full hold
+    // table and a time-out. Valid entries differ in tick count, so no more can be in use.
+    parameter int unsigned Holds = 2,  // 8 in the chip
+    parameter int unsigned HoldTicks = 3,  // hold time-out in bins, 256 in the chip
     localparam int unsigned Lists = 1 + Slots + Holds,
     localparam int unsigned PtrW = $clog2(Depth),
     localparam int unsigned CountW = $clog2(Depth + 1),
@@ -178,6 +180,7 @@ module plt_buf_formal
   logic [Lists-1:0] head_ranked;
   logic hold_ticks_distinct;
   logic lists_partition;
+  logic walker_release_apart;
 
   always_comb begin
     total_count = '0;
@@ -210,6 +213,7 @@ module plt_buf_formal
     end
   end
 
+  assign walker_release_apart = !u_buf.release_req || (!tb_i.tick && !tb_i.sync);
   assign lists_partition = (total_count == TotalW'(Depth)) && (&entry_ranked) && (&entry_linked)
       && (&head_ranked);
 
@@ -221,21 +225,32 @@ module plt_buf_formal
     first_q <= 1'b0;
   end
 
+  // The walker is a cut point. Its releases reach the free list only outside tick and sync
+  // cycles, which its release_o gating guarantees.
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
     end
     if (rst_ni) begin
+      assume (walker_release_apart);
       assert (total_count == TotalW'(Depth));
       assert (&entry_ranked);
       assert (&entry_linked);
       assert (&head_ranked);
       assert (hold_ticks_distinct);
+
+      // Reached within the bound
+      cover (move);
+      cover (tb_i.tick && hold_need_i && !u_buf.expire_done && !move);
+      cover ((timeout != '0) && move && (list_count[1+expire_slot] != '0));
+      cover (release_take && (list_count[1+Slots+release_index] != '0));
     end
   end
 `else
   every_entry_on_one_list :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lists_partition);
+  walker_releases_outside_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walker_release_apart);
   hold_timeouts_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_ticks_distinct);
 `endif
