@@ -99,7 +99,8 @@ Condition, checked in this order                Outcome                         
 ==============================================  ===============================================  ===============
 pixel masked in the golden mask                 dropped, its column is reloaded at once          masked hits
 bin not live (``a`` >= 128, quarantine)         dropped                                          late hits
-``a`` > late limit, or the bin was already read dropped, the bin is flagged late                 late hits
+``a`` > late limit, or the bin was              dropped, the bin is flagged late                 late hits
+already read
 region buffer full (256 hits)                   dropped, the bin is flagged truncated            overflow drops
 otherwise                                       stored                                           accepted hits
 ==============================================  ===============================================  ===============

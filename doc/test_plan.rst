@@ -104,53 +104,84 @@ Tests
 
 Each test has its own seed in ``dv/top/tests.txt``. Unless noted, L = 50, W = 4 and the late limit is 50.
 
-=====================  ==========================================================  =====================
-Test                   Stimulus                                                    Requirement or case
-=====================  ==========================================================  =====================
-``smoke``              12 hits in four bins and one accept                         end to end
-``random_traffic``     20 Mhit/s, clusters, hot pixels, held-back hits, latch      random traffic with
-                       upsets, random accepts, random link ready with stalls       backpressure
-``gray_wrap``          windows whose bins cross from bin 255 to bin 0              Gray wrap
-``accept_expiry``      L = 100, W = 8, a cluster in the oldest bin, and a second   accept while a window
-                       accept registered within 4 cycles of the tick at which      bin expires, R5
-                       that bin leaves the horizon
-``overlap``            accepts 1 to 4 bins apart with clusters in shared bins      overlapping windows
-``derand_full``        link stopped for 60,000 cycles while 14 cluster events      full derandomizer,
-                       and 10 more accepts arrive                                  busy, no hang
-``skip_order``         L = 60, 96 accepts against a full queue and full skip       R4, S6
-                       records
-``hold_exhaust``       L = 100, W = 8, clusters in 12 consecutive bins, six        R5
-                       overlapping events
-``link_stall``         link stopped for 40,000 cycles, events wait far longer      R6
-                       than 256 bins
-``sync_traffic``       sync with an event pending, hits stamped before the sync,   R8, S1, S5
-                       windows before the sync and in the quarantine
-``reset_traffic``      three resets in mid-traffic, a hit and an APB read in the   reset under traffic
-                       first cycle after each, then a ``MASK_DATA`` read during
-                       the mask initialization
-``late_ages``          L = 40, W = 1, hits at list-write ages 49 to 51 around the  R1
-                       close and 126 to 128 around the expiry tick
-``late_limit_change``  L = 30, W = 1, late limit raised from 25 to 100 after the   R2
-                       event was read
-``reverse_columns``    five hits per region and bin in falling column order, two   R3
-                       in one column
-``buffer_full``        280 hits into one region within 70 bins, twice              buffer overflow flag
-``master_latency``     master mode at L = 25, 50, 73 and 100, then L changed       target 2, R7, S4
-                       both ways with a coincidence in flight
-``master_veto``        L = 25, W = 2, stretch 4, 2-cycle layer pulses without      dead time, busy and
-                       jitter. Dead times 8, 57, 300 and 1023 with coincidences    external busy vetoes
-                       one cycle inside and outside the dead time and a veto
-                       halfway, 13 coincidences that raise ``busy_o`` and two
-                       more while it is high, two while ``ext_busy_i`` is high
-``fastor_mask``        two rounds of random column masks with one whole region     column mask, hot-column
-                       masked and random pulses on all lines, then the throttle    throttle
-                       at 800 cycles and 8 edges with a hot column (40 edges per
-                       interval) that later stops, 12 warm columns near the
-                       limit, light background and active masked columns
-``target1``            20 Mhit/s, 300-hit clusters at 5 kHz, triggers at 20 kHz    target 1
-``target1_mid``        as ``target1`` at L = 75, W = 6                              target 1
-``target1_l100_w8``    as ``target1`` at L = 100, W = 8                             target 1, R5
-=====================  ==========================================================  =====================
+=======================  ==========================================================  =====================
+Test                     Stimulus                                                    Requirement or case
+=======================  ==========================================================  =====================
+``smoke``                12 hits in four bins and one accept                         end to end
+``random_traffic``       20 Mhit/s, clusters, hot pixels, held-back hits, latch      random traffic with
+                         upsets, random accepts, random link ready with stalls       backpressure
+``gray_wrap``            windows whose bins cross from bin 255 to bin 0              Gray wrap
+``accept_expiry``        L = 100, W = 8, a cluster in the oldest bin, and a second   accept while a window
+                         accept registered within 4 cycles of the tick at which      bin expires, R5
+                         that bin leaves the horizon
+``overlap``              accepts 1 to 4 bins apart with clusters in shared bins      overlapping windows
+``derand_full``          link stopped for 60,000 cycles while 14 cluster events      full derandomizer,
+                         and 10 more accepts arrive                                  busy, no hang
+``skip_order``           L = 60, 96 accepts against a full queue and full skip       R4, S6
+                         records
+``hold_exhaust``         L = 100, W = 8, clusters in 12 consecutive bins, six        R5
+                         overlapping events
+``link_stall``           link stopped for 40,000 cycles, events wait far longer      R6
+                         than 256 bins
+``sync_traffic``         sync with an event pending, hits stamped before the sync,   R8, S1, S5
+                         windows before the sync and in the quarantine
+``reset_traffic``        three resets in mid-traffic, a hit and an APB read in the   reset under traffic
+                         first cycle after each, then a ``MASK_DATA`` read during
+                         the mask initialization
+``late_ages``            L = 40, W = 1, hits at list-write ages 49 to 51 around the  R1
+                         close and 126 to 128 around the expiry tick
+``late_limit_change``    L = 30, W = 1, late limit raised from 25 to 100 after the   R2
+                         event was read
+``reverse_columns``      five hits per region and bin in falling column order, two   R3
+                         in one column
+``buffer_full``          280 hits into one region within 70 bins, twice              buffer overflow flag
+``master_latency``       master mode at L = 25, 50, 73 and 100, then L changed       target 2, R7, S4
+                         both ways with a coincidence in flight
+``master_veto``          L = 25, W = 2, stretch 4, 2-cycle layer pulses without      dead time, busy and
+                         jitter. Dead times 8, 57, 300 and 1023 with coincidences    external busy vetoes
+                         one cycle inside and outside the dead time and a veto
+                         halfway, 13 coincidences that raise ``busy_o`` and two
+                         more while it is high, two while ``ext_busy_i`` is high
+``fastor_mask``          two rounds of random column masks with one whole region     column mask, hot-column
+                         masked and random pulses on all lines, then the throttle    throttle
+                         at 800 cycles and 8 edges with a hot column (40 edges per
+                         interval) that later stops, 12 warm columns near the
+                         limit, light background and active masked columns
+``target1``              20 Mhit/s, 300-hit clusters at 5 kHz, triggers at 20 kHz    target 1
+``target1_mid``          as ``target1`` at L = 75, W = 6                              target 1
+``target1_l100_w8``      as ``target1`` at L = 100, W = 8                             target 1, R5
+``target1_master``       target-1 traffic in master mode, particles with jitter and  target 1, target 2
+                         cable delay on the layer lines, L = 100, W = 8
+``target1_master_mid``   as target1_master at L = 75, W = 6                          target 1, target 2
+``queue_full_slave``     link stalled, two bursts of 40 accepts 4 cycles apart       R4, skip records
+``queue_full_master``    40 coincidences 9 cycles apart all in flight with the link  queue full from the
+                         stalled, 3 more while busy_o is high                        delay line, busy veto
+``sync_coinc``           sync during a read with coincidences in flight and hits in  R8, S1, S5
+                         the capture pipeline, three rounds
+``reset_master``         three resets in master mode with coincidences in flight, a  reset under traffic
+                         CTRL read and an accept right after release
+``skip_sync``            queue and skip records full across two syncs with more      C5
+                         accepts after each
+``mode_change``          master to slave with coincidences in flight, accept_i       C7, C15
+                         edges and coincidences while the change is pending
+``burst_l100_w8``        target-1 hits, accepts in bursts of 4 at the minimum        X1, X6, minimum
+                         spacing, L = 100, W = 8                                     accept spacing
+``extract_timing``       one empty event and one with a 300-hit cluster in its       extraction figures
+                         oldest bin, L = 100, W = 8, quiet chip
+``regs``                 reset values and access types of every register, strobes,   host interface
+                         unmapped addresses, waited MASK_DATA accesses, back-to-
+                         back transfers, reset in an access
+``counters_hits``        every hit and trigger counter driven by its event, LEVEL,   counters, irq
+                         busy, counter clear during hits
+``counters_mask``        latch upsets, single and double errors planted in the bank  mismatch and ECC
+                         RAM                                                         counters, ECC_DOUBLE
+``counters_tmr``         an upset of every field in each copy, whole copies, an      TMR voting, CNT_TMR
+                         upset next to a write, two copies of one bit
+``census_skew``          census at L = 100, W = 8 with in-window hits 41 to 50 bins  C1
+                         late behind fresh hits
+``census_top``           target-1 traffic, 1 % noisy pixels at 100 kHz, narrow       C2, target 3 under
+                         clusters on the watched column inside and outside windows   traffic
+=======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
 window bin and the other half anywhere in the window. The rest of the triggers are Poisson.
@@ -167,7 +198,8 @@ and counters, and ``+trace`` prints every accept and frame.
 Results
 -------
 
-We ran ``make -k -j4 top`` on the design as it stood when this plan was written. The suite takes about 2.5
+We ran ``make -k -j4 top`` on the design as it stood when this plan was first written. The tests added
+since then are listed with their figures in the README. The suite takes about 2.5
 minutes on four cores once the testbench is built. In-window hits count every transferred hit whose bin lies
 in a window, once per frame, so overlapping windows count a hit twice.
 
@@ -234,8 +266,7 @@ Limits of the testbench
   seeing busy rise.
 - Accepts and syncs are kept at least 8 cycles apart, and register writes at least 16 cycles from an accept,
   so the cases in which the specification leaves the order free are not run.
-- Master mode is run only with clean coincidences on quiet layer lines. The census and the ECC and TMR
-  upsets are not run at the top level.
+- Master mode is run only with clean coincidences on quiet layer lines.
 - A coincidence exactly D cycles after the previous taken one is not run, because the specification does
   not say whether the dead time ends before or after that cycle. Dead-time coincidences are one cycle inside
   or outside.
