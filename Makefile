@@ -142,25 +142,40 @@ mutants: $(PYTHON)
 	mutants/run.sh
 
 # SYNTHESIS AND LAYOUT
-# The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR). make pnr lays out one unit
-# (PNR_UNIT), because the whole block is past 40,000 cells.
+# The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is
+# past 40,000 cells, so make pnr lays out its units one after another, each from the same config
+# and SDC. PNR_UNIT picks one of them.
 SYN_DIR   := $(abspath $(BUILD))/synth
-PNR_UNIT  ?= plt_frame
+PNR_UNITS := plt_timebase plt_cap plt_buf plt_trig plt_match plt_frame plt_mask plt_ctl
+PNR_UNIT  ?= all
 NUM_CORES ?= 4
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
+RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
-synth:
-	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+.PHONY: flow-home
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+
+synth: flow-home
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
-	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth PLT_REPORT_DIR=$(SYN_DIR) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth $(RESULTS)
 
-pnr:
-	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
-	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) finish
-	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) PLT_STAGE=route \
-	  PLT_REPORT_DIR=$(SYN_DIR)/pnr/$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+# A unit whose flow stops gets no row, and the target fails after the other units have run.
+pnr: flow-home
+	@status=0; rows=$(SYN_DIR)/pnr/rows.txt; mkdir -p $(SYN_DIR)/pnr; : > $$rows; \
+	for unit in $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT)); do \
+	  log=$(SYN_DIR)/pnr/$$unit.results.log; rm -f $$log; \
+	  $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit finish \
+	    && $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit PLT_STAGE=route $(RESULTS) \
+	         > $$log 2>&1 || status=1; \
+	  grep -h '^ROW ' $$log 2>/dev/null | cut -c5- >> $$rows \
+	    || echo "$$unit: the flow stopped before the results" >> $$rows; \
+	  grep -h '^FAIL ' $$log 2>/dev/null >> $$rows || true; \
+	done; \
+	grep -h '^HEAD ' $(SYN_DIR)/pnr/*.results.log 2>/dev/null | head -1 | cut -c6-; cat $$rows; \
+	exit $$status
 
 clean:
 	rm -rf $(BUILD)

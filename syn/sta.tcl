@@ -1,189 +1,137 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
+set design $::env(DESIGN_NAME)
 set stage $::env(PLT_STAGE)
-set report_dir $::env(PLT_REPORT_DIR)
-set failures 0
-file mkdir $report_dir
-set summary [open $report_dir/${stage}_summary.txt w]
+set failures {}
 
-proc note {text} {
-  puts $text
-  puts $::summary $text
+if {$stage ni {synth route}} {
+  puts "FAIL $design: unknown stage $stage"
+  exit 1
 }
 
 proc fail {text} {
-  note "FAIL: $text"
-  incr ::failures
+  lappend ::failures $text
 }
 
-proc to_ps {seconds} {
-  return [format %.0f [expr {$seconds * 1e12}]]
+proc to_ps {slack} {
+  return [format %+.0f $slack]
 }
 
-# Cell outputs between the launching flop, or input port, and the endpoint
-proc logic_depth {path_end} {
-  set points [get_property $path_end points]
-  set depth 0
-  foreach point $points {
-    set pin [get_property $point pin]
-    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
-      incr depth
+# OpenSTA answers in seconds, the flow's reports in picoseconds.
+proc worst_slack {corner min_max} {
+  return [expr {[sta::worst_slack_scene $corner $min_max] * 1e12}]
+}
+
+proc read_lines {path} {
+  if {![file exists $path]} {
+    fail "missing report $path"
+    return {}
+  }
+  set handle [open $path]
+  set lines [split [read $handle] \n]
+  close $handle
+  return $lines
+}
+
+# FLOW METRICS
+# The flow writes one "key": value pair per line.
+proc read_metrics {path} {
+  set metrics [dict create]
+  foreach line [read_lines $path] {
+    set line [string trim $line]
+    if {$line in {"{" "}" ""}} {
+      continue
     }
-  }
-  if {![get_property [get_property [lindex $points 0] pin] is_port]} {
-    incr depth -1
-  }
-  return $depth
-}
-
-# Instance path of a flop, macro pin or port, which names the unit it sits in
-proc owner {pin} {
-  if {[get_property $pin is_port]} {
-    return "(port)"
-  }
-  regsub {/[^/]*$} [get_full_name $pin] {} name
-  regsub {\.[^.]*$} $name {} name
-  return $name
-}
-
-proc worst_paths {scene count file} {
-  report_checks -path_delay max -scenes $scene -group_path_count $count -endpoint_path_count 1 \
-    -fields {fanout} > $file
-  note [format "%9s %6s  %-50s %s" "slack/ps" "depth" "start" "end"]
-  set path_ends [find_timing_paths -path_delay max -scenes $scene -group_path_count $count \
-                   -endpoint_path_count 1 -sort_by_slack]
-  foreach path_end [lrange $path_ends 0 [expr {$count - 1}]] {
-    set start [get_full_name [get_property $path_end startpoint]]
-    set end [get_full_name [get_property $path_end endpoint]]
-    note [format "%9.0f %6d  %-50s %s" [get_property $path_end slack] [logic_depth $path_end] \
-      $start $end]
-  }
-}
-
-# Worst setup slack and failing endpoints of each unit and its subunits, with the copies in
-# generate loops counted together
-proc slack_by_unit {scene} {
-  set units [dict create]
-  foreach path_end [find_timing_paths -path_delay max -scenes $scene -group_path_count 1000000 \
-                      -endpoint_path_count 1 -unique_paths_to_endpoint] {
-    set unit [owner [get_property $path_end endpoint]]
-    regsub -all {g_[a-z_]+\\?\[\d+\\?\]\.?} $unit {} unit
-    set unit [join [lrange [split $unit .] 0 1] .]
-    set slack [get_property $path_end slack]
-    set failing [expr {$slack < 0}]
-    if {[dict exists $units $unit]} {
-      lassign [dict get $units $unit] worst count
-      dict set units $unit [list [expr {min($worst, $slack)}] [expr {$count + $failing}]]
+    if {[regexp {^"([^"]+)": *(-?[0-9.eE+-]+|"[^"]*"),?$} $line -> key value]} {
+      dict set metrics $key [string trim $value \"]
     } else {
-      dict set units $unit [list $slack $failing]
+      fail "unparsed line in $path: $line"
     }
   }
-  note [format "%9s %9s  %s" "worst/ps" "failing" "endpoint instance"]
-  foreach {unit figures} [lsort -stride 2 -index {1 0} -real $units] {
-    lassign $figures worst count
-    note [format "%9.0f %9d  %s" $worst $count $unit]
-  }
+  return $metrics
 }
 
-# Flops are grouped by the unit in their name, with the eight regions counted together.
-proc cell_counts {} {
-  set block [ord::get_db_block]
-  set microns [$block getDbUnitsPerMicron]
-  set cells 0
-  set area 0.0
-  set macros 0
-  set flops [dict create]
-  foreach inst [$block getInsts] {
-    set master [$inst getMaster]
-    if {[is_physical_only_master $master]} {
+proc metric {metrics key} {
+  if {![dict exists $metrics $key] || ![string is double -strict [dict get $metrics $key]]} {
+    fail "no metric $key"
+    return 0
+  }
+  return [dict get $metrics $key]
+}
+
+# One line of a text report, found exactly once
+proc report_value {lines pattern what} {
+  set values {}
+  foreach line $lines {
+    if {[regexp $pattern $line -> value]} {
+      lappend values $value
+    }
+  }
+  if {[llength $values] != 1} {
+    fail "found $what [llength $values] times instead of once"
+    return 0
+  }
+  return [lindex $values 0]
+}
+
+# Every violation of the router starts with a "violation type" line and goes on in indented lines.
+proc drc_count {path} {
+  set count 0
+  foreach line [read_lines $path] {
+    if {[string match "violation type:*" $line]} {
+      incr count
+    } elseif {$line ne "" && ![string is space [string index $line 0]]} {
+      fail "unparsed line in $path: $line"
+    }
+  }
+  return $count
+}
+
+proc unrouted_nets {} {
+  set count 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] in {POWER GROUND} || [$net getWire] ne "NULL"} {
       continue
     }
-    set area [expr {$area + double([$master getWidth]) * [$master getHeight] / $microns / $microns}]
-    if {[$master isBlock]} {
-      incr macros
-      continue
-    }
-    incr cells
-    if {[$master isSequential]} {
-      regsub {^g_region\\?\[\d+\\?\]\.} [$inst getName] {} name
-      set unit "(top)"
-      regexp {^([^./]+)[./]} $name -> unit
-      dict incr flops $unit
+    if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      incr count
     }
   }
-  note [format "standard cells: %d, RAM macros: %d, area with macros: %.0f um2" $cells $macros \
-    $area]
-  set total 0
-  dict for {unit count} $flops {
-    incr total $count
-  }
-  note "flops: $total"
-  foreach {unit count} [lsort -stride 2 -index 1 -integer -decreasing $flops] {
-    note [format "%9d  %s" $count $unit]
-  }
+  return $count
 }
 
 # CONFIGURATION TRIPLICATION
-# Every bit of the configuration register must keep three flops after synthesis. The register
-# width is read from the elaborated design, before any optimization could remove a bit.
+# Every configuration bit must keep three flops and three voters. The width comes from the
+# elaborated design, before optimization could remove a bit. A flattened instance joins the
+# hierarchy with a dot, a kept module with a slash, and the database escapes brackets.
 proc check_triplication {tmr_path} {
-  set module_name "plt_tmr_reg\$$::env(DESIGN_NAME).$tmr_path"
-  set rtlil [open $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
+  set module "plt_tmr_reg\$$::env(DESIGN_NAME).$tmr_path"
   set width 0
   set inside 0
-  while {[gets $rtlil line] >= 0} {
+  foreach line [read_lines $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil] {
     if {[string match "module *" $line]} {
-      set inside [expr {$line eq "module \\$module_name"}]
+      set inside [expr {$line eq "module \\$module"}]
     } elseif {$inside && [regexp {^\s*wire width (\d+) \\copy0_q$} $line -> width]} {
       break
     }
   }
-  close $rtlil
   if {$width == 0} {
-    fail "no copy0_q found in $module_name"
+    fail "no copy0_q in $module"
     return
   }
 
-  # A kept module joins the hierarchy with a slash, a flattened one with a dot, and the database
-  # escapes the brackets of a bit select.
   set prefix "^[string map {. {[./]}} $tmr_path]\[./\]"
+  set flop_pattern [format {%scopy([012])_q\\?\[(\d+)\\?\]} $prefix]
+  set vote_pattern [format {%svote[012]\\?\[(\d+)\\?\]} $prefix]
   set flops [dict create]
-  set pattern [format {%scopy([012])_q\\?\[(\d+)\\?\]} $prefix]
+  set drivers [dict create]
   foreach inst [[ord::get_db_block] getInsts] {
-    if {[[$inst getMaster] isSequential] && [regexp $pattern [$inst getName] -> copy bit]} {
+    if {[[$inst getMaster] isSequential] && [regexp $flop_pattern [$inst getName] -> copy bit]} {
       dict lappend flops $bit $copy
     }
   }
-
-  set short 0
-  foreach copy {0 1 2} {
-    set count($copy) 0
-  }
-  for {set bit 0} {$bit < $width} {incr bit} {
-    set copies {}
-    if {[dict exists $flops $bit]} {
-      set copies [dict get $flops $bit]
-    }
-    foreach copy $copies {
-      incr count($copy)
-    }
-    if {[lsort -unique $copies] ne {0 1 2}} {
-      incr short
-      note "configuration bit $bit has flops in copies {$copies} only"
-    }
-  }
-  note "configuration bits: $width, flops in copy0_q $count(0), copy1_q $count(1),\
-    copy2_q $count(2)"
-  if {$short > 0} {
-    fail "$short configuration bits have fewer than three flops"
-  }
-
-  # The vote nets are kept, so a bit has separate voters when its three vote nets have three
-  # different drivers. This is reported and does not fail the run.
-  set drivers [dict create]
-  set pattern [format {%svote[012]\\?\[(\d+)\\?\]} $prefix]
   foreach net [[ord::get_db_block] getNets] {
-    if {[regexp $pattern [$net getName] -> bit]} {
+    if {[regexp $vote_pattern [$net getName] -> bit]} {
       foreach iterm [$net getITerms] {
         if {[$iterm isOutputSignal]} {
           dict lappend drivers $bit [[$iterm getInst] getName]
@@ -191,85 +139,124 @@ proc check_triplication {tmr_path} {
       }
     }
   }
-  set separate 0
-  dict for {bit names} $drivers {
-    if {[llength [lsort -unique $names]] == 3} {
-      incr separate
+
+  set short_flops 0
+  set short_voters 0
+  for {set bit 0} {$bit < $width} {incr bit} {
+    if {![dict exists $flops $bit] || [lsort -unique [dict get $flops $bit]] ne {0 1 2}} {
+      incr short_flops
+    }
+    if {![dict exists $drivers $bit] || [llength [lsort -unique [dict get $drivers $bit]]] != 3} {
+      incr short_voters
     }
   }
-  note "configuration bits with three separate voters: $separate of $width"
+  puts "configuration bits: $width, with fewer than three flops: $short_flops,\
+    with fewer than three voters: $short_voters"
+  if {$short_flops > 0 || $short_voters > 0} {
+    fail "configuration triplication lost in $short_flops flops and $short_voters voters"
+  }
 }
 
 # SYNTHESIZED NETLIST
+# Hold is left to the layout, which repairs it after the clock tree is built, and resets are
+# unbuffered before placement, so only setup to data pins is timed here.
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
-
-  # Resets are unbuffered before placement, so only data pins are timed.
   sta::set_recovery_removal_checks_enabled 0
 
-  note "plt_top synthesized for ASAP7, timed at corner WC with a 2,500 ps clock"
-  cell_counts
-  note "worst setup slack: [to_ps [sta::worst_slack_scene WC max]] ps"
-  note "setup TNS: [to_ps [sta::total_negative_slack_scene_cmd WC max]] ps"
-  note ""
-  worst_paths WC 10 $report_dir/synth_paths_wc.rpt
-  note ""
-  slack_by_unit WC
-  note ""
-  check_triplication u_ctl.u_cfg_tmr
+  set stat [read_lines $::env(REPORTS_DIR)/synth_stat.txt]
+  set cells [report_value $stat {^\s+(\d+)\s+[0-9.]+\s+cells$} "the cell count in synth_stat.txt"]
+  set area [format %.0f [report_value $stat {^\s+\d+\s+([0-9.]+)\s+cells$} "the cell area in synth_stat.txt"]]
+  set macros 0
+  foreach inst [[ord::get_db_block] getInsts] {
+    if {[[$inst getMaster] isBlock]} {
+      incr macros
+    }
+  }
+  set slack(WC,max) [worst_slack WC max]
+  set slack(BC,max) [worst_slack BC max]
+  set slack(WC,min) "-"
+  set slack(BC,min) "-"
+  set drc "-"
+  set unrouted "-"
+
+  foreach corner {WC BC} {
+    if {$slack($corner,max) < 0} {
+      fail "negative setup slack at $corner"
+    }
+  }
+  if {$design eq "plt_top"} {
+    check_triplication u_ctl.u_cfg_tmr
+  }
 }
 
 # ROUTED LAYOUT
+# The flow's final report gives the worst slack over both corners. The corners are split here,
+# from the same database and parasitics, and must agree with it.
 if {$stage eq "route"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
 
-  note "$::env(DESIGN_NAME) routed for ASAP7 with a 2,500 ps clock"
-  cell_counts
+  set finish [read_metrics $::env(LOG_DIR)/6_report.json]
+  set route [read_metrics $::env(LOG_DIR)/5_2_route.json]
+  set report [read_lines $::env(REPORTS_DIR)/6_finish.rpt]
 
-  set unrouted 0
-  foreach net [[ord::get_db_block] getNets] {
-    if {[$net getSigType] in {POWER GROUND} || [$net getWire] ne "NULL"} {
-      continue
+  set cells [expr {int([metric $finish finish__design__instance__count__stdcell]
+                       - [metric $finish finish__design__instance__count__class:tap_cell])}]
+  set macros [expr {int([metric $finish finish__design__instance__count__macros])}]
+  set area [format %.0f [expr {[metric $finish finish__design__instance__area__stdcell]
+                               + [metric $finish finish__design__instance__area__macros]}]]
+
+  foreach check {setup hold} min_max {max min} {
+    foreach corner {WC BC} {
+      set slack($corner,$min_max) [worst_slack $corner $min_max]
+      if {$slack($corner,$min_max) < 0} {
+        fail "negative $check slack at $corner"
+      }
     }
-    if {[llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
-      incr unrouted
+    set worst [expr {min($slack(WC,$min_max), $slack(BC,$min_max))}]
+    set flow_worst [metric $finish finish__timing__${check}__ws]
+    if {abs($worst - $flow_worst) > 1} {
+      fail "worst $check slack [to_ps $worst] ps differs from the flow's [to_ps $flow_worst] ps"
+    }
+    set violations [report_value $report "^$check violation count (\\d+)$" "the $check violation count"]
+    if {$violations > 0} {
+      fail "$violations $check violations in 6_finish.rpt"
     }
   }
-  note "unrouted signal nets: $unrouted"
+
+  set drc [drc_count $::env(REPORTS_DIR)/5_route_drc.rpt]
+  if {$drc != [metric $route detailedroute__route__drc_errors]} {
+    fail "5_route_drc.rpt lists $drc violations, the router counted\
+      [metric $route detailedroute__route__drc_errors]"
+  }
+  if {$drc > 0} {
+    fail "$drc router DRC violations"
+  }
+  set unrouted [unrouted_nets]
   if {$unrouted > 0} {
-    fail "$unrouted signal nets are not routed"
+    fail "$unrouted unrouted nets"
   }
-
-  set metrics [open $::env(LOG_DIR)/5_2_route.json]
-  set text [read $metrics]
-  close $metrics
-  if {![regexp {"detailedroute__route__drc_errors": *(\d+)} $text -> violations]} {
-    fail "the detailed router left no DRC count"
-  } elseif {$violations > 0} {
-    fail "$violations router DRC violations"
-  } else {
-    note "router DRC violations: 0"
+  if {$design eq "plt_ctl"} {
+    check_triplication u_cfg_tmr
   }
-
-  note [format "%6s %13s %13s %13s %13s" "corner" "setup WNS/ps" "setup TNS/ps" "hold WNS/ps" \
-    "hold TNS/ps"]
-  foreach scene {WC BC} {
-    set setup [to_ps [sta::worst_slack_scene $scene max]]
-    set hold [to_ps [sta::worst_slack_scene $scene min]]
-    note [format "%6s %13s %13s %13s %13s" $scene $setup \
-      [to_ps [sta::total_negative_slack_scene_cmd $scene max]] $hold \
-      [to_ps [sta::total_negative_slack_scene_cmd $scene min]]]
-    if {$setup < 0 || $hold < 0} {
-      fail "negative slack at corner $scene"
-    }
-  }
-  note ""
-  worst_paths WC 10 $report_dir/route_paths_wc.rpt
 }
 
-close $summary
-if {$failures > 0} {
+# RESULTS ROW
+foreach key [array names slack] {
+  if {$slack($key) ne "-"} {
+    set slack($key) [to_ps $slack($key)]
+  }
+}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %5s %9s %s}
+puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" \
+  "BC setup" "BC hold" DRC unrouted result]"
+puts "ROW [format $columns $design $stage $cells $macros $area $slack(WC,max) $slack(WC,min) \
+  $slack(BC,max) $slack(BC,min) $drc $unrouted [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
+foreach text $failures {
+  puts "FAIL $design: $text"
+}
+if {[llength $failures] > 0} {
   exit 1
 }
