@@ -5,14 +5,12 @@ set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 
 # ASYNCHRONOUS INPUTS
-# These ports enter two-flop synchronizers, and which of them exist depends on the design. A unit
+# These ports enter two-flop synchronizers, and which of them exist depends on the unit. A unit
 # run takes its rst_ni from the reset synchronizer of plt_top, so there the reset is timed like
 # any other input.
 set async_names {
     plt_top      {rst_ni col_or_i* layer_or_i* accept_i sync_i ext_busy_i}
     plt_trig     {col_or_i* layer_or_i* accept_i ext_busy_i}
-    plt_fastor   {col_or_i*}
-    plt_coinc    {layer_or_i*}
     plt_timebase {sync_i}
 }
 set async_inputs {}
@@ -27,6 +25,8 @@ set_input_delay -clock clk -min 50 [all_inputs -no_clocks]
 set_output_delay -clock clk -max 600 [all_outputs]
 set_output_delay -clock clk -min 50 [all_outputs]
 
+# The asynchronous inputs keep their delays but are cut at the first synchronizer flop, whose
+# metastability the second flop absorbs, so no path from them is timed.
 if {[llength $async_inputs] > 0} {
   set_false_path -from $async_inputs
 }

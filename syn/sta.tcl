@@ -101,9 +101,33 @@ proc unrouted_nets {} {
 }
 
 # CONFIGURATION TRIPLICATION
-# Every configuration bit must keep three flops and three voters. The width comes from the
-# elaborated design, before optimization could remove a bit. A flattened instance joins the
-# hierarchy with a dot, a kept module with a slash, and the database escapes brackets.
+# Every configuration bit must keep three flops, three voters and three reload paths. The width
+# comes from the elaborated design, before optimization could remove a bit. The database escapes
+# the brackets of a bit select.
+proc reload_nets {flop} {
+  set names {}
+  set net [[$flop findITerm D] getNet]
+  while {$net ne "NULL" && [$net getName] ni $names} {
+    lappend names [$net getName]
+    set inputs {}
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal] && ![[[$iterm getInst] getMaster] isSequential]} {
+        foreach input [[$iterm getInst] getITerms] {
+          if {[$input isInputSignal]} {
+            lappend inputs [$input getNet]
+          }
+        }
+      }
+    }
+    # Buffers and inverters are followed up to the first gate with more inputs.
+    if {[llength $inputs] != 1} {
+      break
+    }
+    set net [lindex $inputs 0]
+  }
+  return $names
+}
+
 proc check_triplication {tmr_path} {
   set module "plt_tmr_reg\$$::env(DESIGN_NAME).$tmr_path"
   set width 0
@@ -120,40 +144,59 @@ proc check_triplication {tmr_path} {
     return
   }
 
-  set prefix "^[string map {. {[./]}} $tmr_path]\[./\]"
+  set prefix "^[string map {. {\.}} $tmr_path]\\."
   set flop_pattern [format {%scopy([012])_q\\?\[(\d+)\\?\]} $prefix]
   set vote_pattern [format {%svote[012]\\?\[(\d+)\\?\]} $prefix]
   set flops [dict create]
   set drivers [dict create]
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isSequential] && [regexp $flop_pattern [$inst getName] -> copy bit]} {
-      dict lappend flops $bit $copy
+      dict set flops $bit $copy $inst
     }
   }
+  # A kept vote net that drives nothing is no voter.
   foreach net [[ord::get_db_block] getNets] {
     if {[regexp $vote_pattern [$net getName] -> bit]} {
+      set driver {}
+      set loads [llength [$net getBTerms]]
       foreach iterm [$net getITerms] {
         if {[$iterm isOutputSignal]} {
-          dict lappend drivers $bit [[$iterm getInst] getName]
+          set driver [[$iterm getInst] getName]
+        } else {
+          incr loads
         }
+      }
+      if {$driver ne {} && $loads > 0} {
+        dict lappend drivers $bit $driver
       }
     }
   }
 
+  # A net on the reload path of two copies lets one transient write all three.
   set short_flops 0
   set short_voters 0
+  set shared_reload 0
   for {set bit 0} {$bit < $width} {incr bit} {
-    if {![dict exists $flops $bit] || [lsort -unique [dict get $flops $bit]] ne {0 1 2}} {
+    if {![dict exists $flops $bit] || [lsort [dict keys [dict get $flops $bit]]] ne {0 1 2}} {
       incr short_flops
+      continue
     }
     if {![dict exists $drivers $bit] || [llength [lsort -unique [dict get $drivers $bit]]] != 3} {
       incr short_voters
     }
+    set nets {}
+    foreach copy {0 1 2} {
+      lappend nets {*}[reload_nets [dict get $flops $bit $copy]]
+    }
+    if {[llength [lsort -unique $nets]] != [llength $nets]} {
+      incr shared_reload
+    }
   }
-  puts "configuration bits: $width, with fewer than three flops: $short_flops,\
-    with fewer than three voters: $short_voters"
-  if {$short_flops > 0 || $short_voters > 0} {
-    fail "configuration triplication lost in $short_flops flops and $short_voters voters"
+  puts "configuration bits: $width, with fewer than three flops: $short_flops, with fewer than\
+    three voters: $short_voters, with a reload net shared by two copies: $shared_reload"
+  if {$short_flops > 0 || $short_voters > 0 || $shared_reload > 0} {
+    fail "configuration triplication lost in $short_flops flops, $short_voters voters and\
+      $shared_reload reload paths"
   }
 }
 
