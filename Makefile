@@ -153,7 +153,7 @@ ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
 RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
-.PHONY: flow-home
+.PHONY: flow-home gate-x gate-test
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
@@ -176,6 +176,55 @@ pnr: flow-home
 	done; \
 	grep -h '^HEAD ' $(SYN_DIR)/pnr/*.results.log 2>/dev/null | head -1 | cut -c6-; cat $$rows; \
 	exit $$status
+
+# NETLIST TESTS
+# The netlist of make synth runs with the ASAP7 cell models and our own models of the RAM macros.
+# gate-x starts it from unknown state in Icarus. gate-test runs the smoke test under tb_top in
+# Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
+# must end with exactly one error, the TMR correction that the counter check does not expect.
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
+GATE_UPSET   ?= 1000
+CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+
+$(GATE_NETLIST):
+	@echo "no synthesized netlist at $(GATE_NETLIST), run make synth first"; exit 1
+
+gate-x: flow-home $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tb_gate_x dv/gate/tb_gate_x.sv \
+	  dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) > $(GATE_DIR)/gate_x_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_DIR)/gate_x_build.log | tail -20; exit 1; }
+	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
+	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
+
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps --Mdir $(GATE_DIR) -o sim --top-module tb_top \
+	  -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv $(wildcard dv/top/*_pkg.sv) \
+	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v \
+	  $(GATE_NETLIST) $(CELL_MODELS) > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+
+gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
+	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
+	cd $(GATE_DIR); \
+	if ./sim $(SIMFLAGS) +test=smoke $$args > smoke.log 2>&1 \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke.log 2>&1; then \
+	  echo "PASS gate smoke"; \
+	else \
+	  echo "FAIL gate smoke (see $(GATE_DIR)/smoke.log)"; tail -5 smoke.log; exit 1; \
+	fi; \
+	./sim $(SIMFLAGS) +test=smoke $$args +gate_upset=$(GATE_UPSET) > smoke_upset.log 2>&1; \
+	if grep -q '^  gate upset: copy 1' smoke_upset.log \
+	   && [ "$$(grep -c '^ERROR' smoke_upset.log)" -eq 1 ] \
+	   && grep -q '^ERROR counters.* 0 uncorrectable ECC errors and 1 TMR corrections' smoke_upset.log \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke_upset.log 2>&1; then \
+	  echo "PASS gate smoke with an upset in one configuration copy"; \
+	else \
+	  echo "FAIL gate smoke with an upset (see $(GATE_DIR)/smoke_upset.log)"; tail -5 smoke_upset.log; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)
