@@ -199,10 +199,13 @@ gate-x: flow-home $(GATE_NETLIST)
 	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
 	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
 
+# The generated code of the flat netlist is compiled without optimization, because at -Os the
+# compiler takes hours on one region's buffer alone.
 $(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps --Mdir $(GATE_DIR) -o sim --top-module tb_top \
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+	  --Mdir $(GATE_DIR) -o sim --top-module tb_top \
 	  -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv $(wildcard dv/top/*_pkg.sv) \
 	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v \
 	  $(GATE_NETLIST) $(CELL_MODELS) > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
