@@ -42,8 +42,11 @@ module tb_gate_x;
 
   // CHIP PORTS
   reg clk = 1'b0;
-  reg rst_n = 1'b0;
+  reg rst_n;
   always #1.25 clk = ~clk;
+
+  // Reset falls from unknown just after time 0, so that every flop sees the edge.
+  initial #0.1 rst_n = 1'b0;
 
   wire [        NumRegions-1:0] hit_ready;
   wire [              BinW-1:0] bin_gray;
