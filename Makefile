@@ -156,7 +156,8 @@ RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 .PHONY: flow-home gate-x gate-test
 
 flow-home:
-	@test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+	@test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
 
 synth: flow-home
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
@@ -201,14 +202,16 @@ gate-x: flow-home $(GATE_NETLIST)
 
 # The generated code of the flat netlist is compiled without optimization, because at -Os the
 # compiler takes hours on one region's buffer alone.
-$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
+                 rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
-	  --Mdir $(GATE_DIR) -o sim --top-module tb_top \
-	  -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv $(wildcard dv/top/*_pkg.sv) \
-	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v \
-	  $(GATE_NETLIST) $(CELL_MODELS) > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
+	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
+	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
 
 gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
 	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
@@ -222,11 +225,13 @@ gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
 	./sim $(SIMFLAGS) +test=smoke $$args +gate_upset=$(GATE_UPSET) > smoke_upset.log 2>&1; \
 	if grep -q '^  gate upset: copy 1' smoke_upset.log \
 	   && [ "$$(grep -c '^ERROR' smoke_upset.log)" -eq 1 ] \
-	   && grep -q '^ERROR counters.* 0 uncorrectable ECC errors and 1 TMR corrections' smoke_upset.log \
+	   && grep -q '^ERROR counters.* 0 uncorrectable ECC errors and 1 TMR corrections' \
+	        smoke_upset.log \
 	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke_upset.log 2>&1; then \
 	  echo "PASS gate smoke with an upset in one configuration copy"; \
 	else \
-	  echo "FAIL gate smoke with an upset (see $(GATE_DIR)/smoke_upset.log)"; tail -5 smoke_upset.log; exit 1; \
+	  echo "FAIL gate smoke with an upset (see $(GATE_DIR)/smoke_upset.log)"; \
+	  tail -5 smoke_upset.log; exit 1; \
 	fi
 
 clean:

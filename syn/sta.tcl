@@ -208,8 +208,8 @@ if {$stage eq "synth"} {
   sta::set_recovery_removal_checks_enabled 0
 
   set stat [read_lines $::env(REPORTS_DIR)/synth_stat.txt]
-  set cells [report_value $stat {^\s+(\d+)\s+[0-9.]+\s+cells$} "the cell count in synth_stat.txt"]
-  set area [format %.0f [report_value $stat {^\s+\d+\s+([0-9.]+)\s+cells$} "the cell area in synth_stat.txt"]]
+  set cells [report_value $stat {^\s+(\d+)\s+[0-9.]+\s+cells$} "the cell count"]
+  set area [format %.0f [report_value $stat {^\s+\d+\s+([0-9.]+)\s+cells$} "the cell area"]]
   set macros 0
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isBlock]} {
@@ -263,7 +263,8 @@ if {$stage eq "route"} {
     if {abs($worst - $flow_worst) > 1} {
       fail "worst $check slack [to_ps $worst] ps differs from the flow's [to_ps $flow_worst] ps"
     }
-    set violations [report_value $report "^$check violation count (\\d+)$" "the $check violation count"]
+    set violations [report_value $report "^$check violation count (\\d+)$" \
+      "the $check violation count"]
     if {$violations > 0} {
       fail "$violations $check violations in 6_finish.rpt"
     }

@@ -15,9 +15,9 @@ module tb_ram_macro #(
   reg [Width-1:0] mem[0:Depth-1];
   integer i;
 
-  // An unknown enable, write enable or address wipes the whole array, as a real macro could lose any
-  // word. A write leaves rd_out unknown because the macro abstract does not say what it shows,
-  // and a disabled cycle holds it.
+  // An unknown enable, write enable or address wipes the whole array, as a real macro could lose
+  // any word. A write leaves rd_out unknown because the macro abstract does not say what it
+  // shows, and a disabled cycle holds it.
   always @(posedge clk) begin
     if (ce_in !== 1'b0) begin
       if ((ce_in !== 1'b1) || (^we_in === 1'bx) || (^addr_in === 1'bx)) begin
