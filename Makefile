@@ -172,25 +172,97 @@ mutants: $(PYTHON)
 	mutants/run.sh
 
 # SYNTHESIS AND LAYOUT
-# The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR). make pnr lays out one unit
-# (PNR_UNIT), because the whole block is past 40,000 cells.
+# The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is
+# past 40,000 cells, so make pnr lays out its units one after another, each from the same config
+# and SDC. PNR_UNIT picks one of them.
 SYN_DIR   := $(abspath $(BUILD))/synth
-PNR_UNIT  ?= plt_frame
+PNR_UNITS := plt_timebase plt_cap plt_buf plt_trig plt_match plt_frame plt_mask plt_ctl
+PNR_UNIT  ?= all
 NUM_CORES ?= 4
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
+RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
-synth:
-	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+.PHONY: flow-home gate-x gate-test
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" \
+	  || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
+
+synth: flow-home
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
-	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth PLT_REPORT_DIR=$(SYN_DIR) \
-	  run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth $(RESULTS)
 
-pnr:
-	@test -d "$(FLOW_HOME)" || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
-	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) finish
-	$(ORFS) PLT_TOP=$(PNR_UNIT) WORK_HOME=$(SYN_DIR)/pnr/$(PNR_UNIT) PLT_STAGE=route \
-	  PLT_REPORT_DIR=$(SYN_DIR)/pnr/$(PNR_UNIT) run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=sta
+# A unit whose flow stops gets no row, and the target fails after the other units have run.
+pnr: flow-home
+	@status=0; rows=$(SYN_DIR)/pnr/rows.txt; mkdir -p $(SYN_DIR)/pnr; : > $$rows; \
+	for unit in $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT)); do \
+	  log=$(SYN_DIR)/pnr/$$unit.results.log; rm -f $$log; \
+	  $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit finish \
+	    && $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit PLT_STAGE=route $(RESULTS) \
+	         > $$log 2>&1 || status=1; \
+	  grep -h '^ROW ' $$log 2>/dev/null | cut -c5- >> $$rows \
+	    || echo "$$unit: the flow stopped before the results" >> $$rows; \
+	  grep -h '^FAIL ' $$log 2>/dev/null >> $$rows || true; \
+	done; \
+	grep -h '^HEAD ' $(SYN_DIR)/pnr/*.results.log 2>/dev/null | head -1 | cut -c6-; cat $$rows; \
+	exit $$status
+
+# NETLIST TESTS
+# The netlist of make synth runs with the ASAP7 cell models and our own models of the RAM macros.
+# gate-x starts it from unknown state in Icarus. gate-test runs the smoke test under tb_top in
+# Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
+# must end with exactly one error, the TMR correction that the counter check does not expect.
+GATE_DIR     := $(abspath $(BUILD))/gate
+GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
+GATE_UPSET   ?= 1000
+CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+
+$(GATE_NETLIST):
+	@echo "no synthesized netlist at $(GATE_NETLIST), run make synth first"; exit 1
+
+gate-x: flow-home $(GATE_NETLIST)
+	@mkdir -p $(GATE_DIR)
+	iverilog -g2012 -o $(GATE_DIR)/gate_x.vvp -s tb_gate_x dv/gate/tb_gate_x.sv \
+	  dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) > $(GATE_DIR)/gate_x_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_DIR)/gate_x_build.log | tail -20; exit 1; }
+	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
+	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
+
+# The generated code of the flat netlist is compiled without optimization, because at -Os the
+# compiler takes hours on one region's buffer alone.
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
+                 rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
+	@mkdir -p $(GATE_DIR)
+	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps \
+	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
+	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
+	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+
+gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
+	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
+	cd $(GATE_DIR); \
+	if ./sim $(SIMFLAGS) +test=smoke $$args > smoke.log 2>&1 \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke.log 2>&1; then \
+	  echo "PASS gate smoke"; \
+	else \
+	  echo "FAIL gate smoke (see $(GATE_DIR)/smoke.log)"; tail -5 smoke.log; exit 1; \
+	fi; \
+	./sim $(SIMFLAGS) +test=smoke $$args +gate_upset=$(GATE_UPSET) > smoke_upset.log 2>&1; \
+	if grep -q '^  gate upset: copy 1' smoke_upset.log \
+	   && [ "$$(grep -c '^ERROR' smoke_upset.log)" -eq 1 ] \
+	   && grep -q '^ERROR counters.* 0 uncorrectable ECC errors and 1 TMR corrections' \
+	        smoke_upset.log \
+	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke_upset.log 2>&1; then \
+	  echo "PASS gate smoke with an upset in one configuration copy"; \
+	else \
+	  echo "FAIL gate smoke with an upset (see $(GATE_DIR)/smoke_upset.log)"; \
+	  tail -5 smoke_upset.log; exit 1; \
+	fi
 
 clean:
 	rm -rf $(BUILD)
