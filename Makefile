@@ -236,7 +236,7 @@ $(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) 
                  rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps \
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -DPLT_GATE \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
 	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
 	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \

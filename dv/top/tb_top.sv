@@ -1206,6 +1206,8 @@ module tb_top;
   bit probe_skipped;
   int unsigned region_holds[NumRegions];
 
+  // The netlist of the gate-level test has no internal names, so the probe stays idle there.
+`ifndef PLT_GATE
   for (genvar r = 0; r < NumRegions; r++) begin : g_hold_probe
     assign region_holds[r] = $countones(u_dut.g_region[r].u_buf.hold_valid);
   end
@@ -1224,6 +1226,7 @@ module tb_top;
         probe_latency.push_back(model.now - probe_accepts.pop_front());
     end
   end
+`endif
 
   function automatic void report_probe();
     longint low = 0;
