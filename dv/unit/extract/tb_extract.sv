@@ -68,6 +68,7 @@ module tb_extract;
   bit port_busy[NumRegions];
   bit accept_request = 1'b0;
   int accept_latency;
+  int accept_end = -1;  // replaces the latency when set
   int accept_window;
   bit accept_exact;
 
@@ -193,6 +194,10 @@ module tb_extract;
     accept = '0;
     if (accept_request) begin
       accept_request = 1'b0;
+      if (accept_end >= 0) begin
+        accept_latency = abs_bin - accept_end;
+        accept_end = -1;
+      end
       cfg.window = WindowW'(accept_window);
       accept.valid = 1'b1;
       accept.bin = tb.bin;
@@ -558,6 +563,38 @@ module tb_extract;
     wait_sealed();
   endtask
 
+  // The second event claims six of the first event's bins a few cycles after the first one
+  // became the fetch entry, so that in one of the rounds a request is loaded while the new
+  // entry is still on its way to the last-reader stages. That request must not be the last
+  // reader, or the first event frees a held bin the second one still needs.
+  task automatic claim_behind_fetch(int offset_cycles);
+    int first;
+    first = abs_bin + 1;
+    wait_bins(8);
+    fill_region0(first);
+    wait_until_bin(first + 97);
+    repeat (2) @(posedge clk);
+    body_stalled = 1'b1;
+
+    // First event, bins first to first + 7
+    @(posedge clk);
+    accept_latency = 90;
+    accept_window  = 8;
+    accept_exact   = 1'b1;
+    accept_request = 1'b1;
+
+    // Second event, bins first + 1 to first + 6
+    repeat (offset_cycles) @(posedge clk);
+    accept_end     = first + 6;
+    accept_window  = 6;
+    accept_request = 1'b1;
+    repeat (2) @(posedge clk);
+
+    wait_bins(60);
+    body_stalled = 1'b0;
+    wait_sealed();
+  endtask
+
   // A request that goes stale in the stall must not read the hold entry of a bin one label
   // wrap younger, which a later event needs.
   task automatic stale_alias(int stall_bins);
@@ -670,6 +707,12 @@ module tb_extract;
     stall_over_wrap(150, 0);
     $display("second event accepted after the first loaded its requests");
     overlap_behind_stall(60);
+    // The first event becomes the fetch entry as it is allocated, one cycle after its accept,
+    // and loads its requests over the next few cycles.
+    $display("second event claims the bins of the fetch entry");
+    for (int offset = 1; offset <= 16; offset++) begin
+      claim_behind_fetch(offset);
+    end
     $display("stale request beside the hold entry of a younger bin");
     stale_alias(293);
     $display("random phase");
