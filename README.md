@@ -21,10 +21,15 @@ Reed-Solomon protected blocks on a 320 Mb/s link. It runs on one 400 MHz clock a
 ## Features
 
 - Eight region ports at one hit per two cycles each, Gray time stamps, late-hit detection in the cycle
-  that writes the hit list, and a quarantine after sync and reset so that no old stamp is stored as new.
+  that writes the hit list, and a quarantine of at least the 1 us delivery limit after sync and reset,
+  so that no old stamp is stored as new.
 - Per region a 256-hit SRAM with 128 bin lists, a free list with one-step splicing at expiry, and 8 hold
   entries that keep bins still needed by pending events beyond the 2.56 us horizon.
-- A 16-entry trigger queue with skipped-event records, window extraction across all regions, a
+- A list walker per region that queues the next request while its stream drains, answers an empty bin in
+  2 cycles and streams one hit per cycle, with requests prefetched per region, so an empty W = 8 event is
+  read in 79 cycles.
+- A 16-entry trigger queue with 16 skipped-event records and 16 spare records, so that every accept gets
+  exactly one frame with the right event number across syncs, window extraction across all regions, a
   double-buffered column sorter, and frames in bin, column and arrival order, with truncated and late
   flags per bin.
 - A 2,048-word derandomizer with busy at three quarters, and fixed 64-word link blocks (marker, 59 data
@@ -32,11 +37,13 @@ Reed-Solomon protected blocks on a 320 Mb/s link. It runs on one 400 MHz clock a
 - A fast-OR of 256 masked columns with a hot-column throttle, and in master mode a 16-layer coincidence
   with stretch, dead time, vetoes and an accept at exactly 8L cycles.
 - A golden pixel mask with SEC-DED, scrub, a latch sweep with immediate reloads, and a noise census that
-  masks hot pixels on its own.
-- APB4 registers with triplicated configuration and 32-bit saturating counters.
+  checks every hit against its own bin's trigger coverage and masks hot pixels on its own.
+- APB4 registers with triplicated configuration, each copy reloaded and written from its own voter, and
+  32-bit saturating counters.
 
-The specification is in `doc/interface.rst` and `doc/registers.rst`, and the C register header is
-`sw/plt_regs.h`.
+The specification is in `doc/interface.rst` and `doc/registers.rst`, the C register header is
+`sw/plt_regs.h`, and the test plan and the review record are `doc/test_plan.rst` and
+`doc/design_review.rst`.
 
 ## Build and test
 
@@ -46,8 +53,9 @@ The test command, which CI runs through `.ci/run`, is
 make -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
-It needs Verilator 5, slang, Yosys with `read_slang`, Python 3 with `venv`, and a C++ compiler. `make`
-creates a Python virtual environment in `build/venv` with reedsolo and galois, which check the link code.
+It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Python 3 with `venv`, and
+a C++ compiler. `make` creates a Python virtual environment in `build/venv` with reedsolo and galois,
+which check the link code.
 
 | Target | What it runs |
 |---|---|
@@ -56,9 +64,14 @@ creates a Python virtual environment in `build/venv` with reedsolo and galois, w
 | `make test` | every unit test in `dv/unit` and every top-level test in `dv/top/tests.txt` |
 | `make unit-<name>` | one unit test |
 | `make top` | the top-level tests |
+| `make formal` | the buffer ownership and frame order proofs |
 | `make mutants` | the mutant table in `mutants/table.csv` |
-| `make synth` | ASAP7 synthesis of the full design and static timing at the slow corner |
-| `make pnr PNR_UNIT=<module>` | layout of one unit with the stock OpenROAD flow, from one config and SDC, because the whole block is past 40,000 cells |
+| `make coverage` | line, branch and cover-point coverage of the RTL over all tests |
+| `make target3-full` | target 3 over all 256 columns, outside CI |
+| `make synth` | ASAP7 synthesis of the full design, outside CI |
+| `make pnr` | layout of every unit, outside CI (`PNR_UNIT=<module>` for one) |
+| `make gate-x` | the netlist of `make synth` started from unknown state in Icarus, outside CI |
+| `make gate-test` | the `smoke` test under the top-level testbench on the netlist of `make synth`, plain and with one configuration copy upset, outside CI |
 
 ## Measured results
 
@@ -67,67 +80,90 @@ requirements.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (L = 50, W = 4), `target1_mid` and `target1_l100_w8`, 900 to 2,800 hits each | `make top` |
-| 1, long run at L = 100, W = 8 (10 ms of chip time) | as above | 12,388 of 12,388 hits in 197 frames | `make top TOP_LIST=dv/top/long_tests.txt` |
-| 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 7,242 accepts, L from 25 to 100 | `make unit-trig` |
-| 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 152 of 152 noisy pixels masked, 0 of 64,881 quiet pixels masked (dwell 2,500 bins, threshold 1, census over columns 0 to 63) | `make unit-mask` |
+| 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (L = 50, W = 4), `target1_mid` (L = 75, W = 6) and `target1_l100_w8`, with accepts on `accept_i` | `make top` |
+| 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,306 hits, L = 100, W = 8) and `target1_master_mid` (3,047 hits, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
+| 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,303 of 1,303 hits, 1 of 288 window bins flagged truncated (no hit missing) | `make top-burst_l100_w8` |
+| 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 8,538 master accepts, L from 25 to 100 | `make unit-trig` |
+| 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 655 of 655 noisy pixels masked, 0 of 64,881 quiet pixels masked, all 256 columns over three sweeps (dwell 2,500 bins, threshold 1), about 6 minutes | `make target3-full` |
+| 3, first 64 columns (in CI) | as above | 166 of 166 noisy pixels masked, 0 of 64,881 quiet pixels masked | `make unit-mask` |
 | 4. Repair of a single mask latch upset | within 8 us | worst 1,121 cycles (2.8 us) over 400 upsets, 2,205 cycles (5.5 us) with the host rewriting one column without pause | `make unit-mask` |
+
+| Extraction figure | Design figure | Measured | Make target |
+|---|---|---|---|
+| Accept to last body word, event with no hits, L = 100, W = 8 | at most 100 cycles, no hold entry | 79 cycles, no hold entry | `make top-extract_timing` |
+| Accept to last body word, event with a 300-hit cluster in its oldest bin, L = 100, W = 8 | | 504 cycles | `make top-extract_timing` |
+| Peak hold entries in use over the eight regions in `target1_l100_w8` | | PEAK_HOLDS | `make top-target1_l100_w8` |
+| Walker, quiet region | | 1.00 cycles per empty stream, status beat 2 cycles after the request, 1.00 hits per cycle, no idle cycle between queued streams | `make unit-buf` |
 
 | Check | Result | Make target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.3 % (877 of 883 points), every cover property hit | `make coverage` |
-| List conservation of the hit buffer at 16 entries and 8 bins | proved by 1-step k-induction (unbounded) | `make formal` |
-| Synthesis of the full design, slow corner, 2.5 ns, before placement | 613,142 cells, worst setup slack +1,102 ps, TNS 0 | `make synth` |
-| Mutants (30 one-line faults, `mutants/table.csv`) | 28 killed, 2 waived with reasons in `mutants/waived.csv` | `make mutants` |
+| Line and branch coverage of the RTL | COVERAGE | `make coverage` |
+| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
+| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 12 minutes | `make formal` |
+| Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
 
-The census test of target 3 covers the first 64 columns to keep CI short. With the test parameter
-`CensusSweepColumns` set to 256 it masked 655 of 655 noisy pixels and no quiet pixel, in a run outside CI.
+The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
+99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
+gave 12,388 of 12,388 hits before the extraction path was rebuilt, and has not been run since.
 Coverage is Verilator line coverage, which counts the branches of `if` and `case` but does not instrument
 continuous assignments, so the figure overstates how much combinational logic the tests exercise.
 
+## Layout and synthesis
+
+The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance each,
+from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and BC
+corners. `syn/sta.tcl` reads the flow's reports and prints one row per unit.
+
+| Unit | Cells | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
+|---|---|---|---|---|---|---|
+| `plt_timebase` | 385 | 51 | +1,455 / +6 | +1,700 / +26 | 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_cap` | 616 | 89 | +1,175 / +16 | +1,243 / +34 | 0 | `make pnr PNR_UNIT=plt_cap` |
+| `plt_frame` | | | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` (earlier report script) |
+
+`plt_timebase` was laid out before its quarantine change. The other units (`plt_buf`, `plt_trig`,
+`plt_match`, `plt_mask`, `plt_ctl`) have not been laid out with the final RTL. A layout of the earlier
+`plt_buf` (57,338 cells, 13.8 GB) cleared its clock-tree hold repair with 990 buffers at the hit SRAM's data
+pins, and was stopped in the first pass of detailed routing, at 60 % with 8,067 violations after 30 minutes,
+to free the machine for the tests. `make synth` of the full design last ran before the
+review fixes and the new extraction path (613,142 cells, 72,073 flops, 19 macros, worst setup slack
++1,102 ps at the slow corner before placement), and `make gate-x` and `make gate-test` have not been run on
+a full netlist.
+
 ## Known issues
 
-Each line is a missed target, a weakness found by a test or by reading the design, or a check that is
-not run, with its reason.
+Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
+that is not run, with its reason.
 
-- Synthesis and timing of the full design: `make synth` maps it to 613,142 cells, 72,073 flops and 19
-  RAM macros in about two hours, with a worst setup slack of +1,102 ps and no failing endpoint at the
-  slow corner. That figure is taken before placement, without wires, so it is not a sign-off number.
-  The worst paths run from the capture bin register into the buffers' next pointers through large
-  fanout trees.
-- All 369 configuration bits keep three flops and three separate voters after synthesis (checked by
-  `make synth`). A register write loads every copy from voter 0 for the fields it does not change, so a
-  glitch in voter 0 in that cycle reaches all three copies.
-- Layout: only `plt_frame` has been laid out (`make pnr PNR_UNIT=plt_frame`). It routed with no unrouted
-  net and no router DRC violation, with setup and hold slack of +776 ps and +73 ps at the slow corner
-  and +1,059 ps and +13 ps at the fast corner, at 2.5 ns. The synthesized netlist has not been run in a
-  top-level test, nor started from X in Icarus.
-- The census checks a queued hit against the accept coverage only when the hit reaches the head of its
-  queue. With L + W above about 77 bins and hits skewed by up to 50 bins, a hit behind an older one can be
-  checked after its bin has left the horizon, against a coverage bit that already belongs to a newer bin.
-  Not tested.
-- The census runs in no top-level test. Its unit test leaves two branches uncovered: the wait clamp at
-  126 bins (L + W above 126) and clearing the census enable in mid-sweep.
-- Extraction costs about 8 cycles per bin and region even for an empty stream, so an event with W = 4
-  takes about 260 cycles. Accepts closer than about 32 bins apart use up the hold entries, and the frames
-  then flag bins truncated (seen in `skip_order`). Target-1 traffic is far from this.
-- A read that ends in the two cycles before a bin tick can cost a hold entry that is no longer needed,
-  because the hold request is registered.
-- The trailer hit count saturates at 4,095 and the repeat count of skipped events at 65,535. Accepts
-  beyond that get no frame.
-- If the queue and the skip records stay full across a sync, the repeated skipped frames keep counting
-  from the old event number instead of restarting at 0. Not tested. A simulation assertion on the frame
-  order would fire.
-- While a change from master to slave mode waits for the delay line to empty, edges on `accept_i` are
-  ignored.
+- Layout and netlist tests are incomplete, as the section above says. Release 1.0 waits for them.
+- The synthesized netlist keeps three flops per configuration bit, but the flow merges the three voters and
+  their reload paths into one, because the slang frontend flattens the design before optimization. A flop
+  upset is still corrected, but a transient in the remaining voter can reach all three copies. The RTL
+  gives each copy its own voter and write path (tested by `make unit-ctl`). The check in `syn/sta.tcl`
+  now fails `make synth` on this, and the fix needs the voters kept as separate hierarchy in synthesis.
+- Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
+  k-induction and abc pdr stayed undecided. The frame order proof assumes no sync. Their simulation twins
+  (`make unit-proofs`) cover longer runs.
+- A vetoed `accept_i` edge during a pending change from master to slave mode takes no event number, so
+  the tower must send a sync after a mode change before it relies on the chip's event numbers.
+- Once the 16 spare skip records are used up (16 syncs or vetoed edges while the queue and the records
+  stay full), accepts are vetoed and counted until an entry or a record is freed.
+- A 300-hit cluster in the oldest window bin at L = 100, W = 8 takes 504 cycles to extract, so its bin
+  still needs a hold entry, because the column sorter needs a region's whole stream before it drains it.
+- A bin claim compares 8-bit bin labels, so a held bin exactly one label wrap (256 bins) older than a new
+  window loses its last-reader flag and keeps its hold entry until the time-out. Not seen in any test.
+- A census hit that finds the 8-entry census queue full, or whose bin is not live, is dropped and counted
+  in `STATUS.census_drops`, so heavy cluster traffic in the watched column can delay the masking of a
+  noisy pixel there. A shower that lies in no trigger window is counted as noise.
+- The trailer hit count saturates at 4,095.
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
-  once. This is outside what triplication protects.
-- Not run at the top level: the census, ECC and TMR upsets, throttle settings changed during traffic,
-  layer noise in master mode, and accepts within 8 cycles of a sync or 16 cycles of a register write
-  (where the specification leaves the order free). The top-level model bounds the free buffer space and
-  the hold table rather than modelling them, so in the stress tests most truncated flags are accepted.
-- The mask unit test reaches into the bank RAM and arbiter to plant ECC errors and to time its races.
+  once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
+  for its own cycle.
+- Not run at the top level: throttle settings changed during traffic, layer noise in master mode, and
+  accepts within 8 cycles of a sync or 16 cycles of a register write (where the specification leaves the
+  order free). The top-level model bounds the free buffer space and the hold table rather than modelling
+  them, so in the stress tests most truncated flags are accepted.
+- The mask unit test and the top-level counter tests reach into the bank RAM to plant ECC errors, and the
+  unit tests of the buffer and match reach internal state for their checks.
 - Coverage is line and branch coverage from Verilator, which does not instrument continuous assignments.
   Toggle and expression coverage are not run.
-- The two waived mutants are reset values of registers that are loaded before use. Their equivalence
-  was found by reading the code, not proved with eqy.
+- The two waived mutants were found equivalent by reading the code, not proved with eqy.
