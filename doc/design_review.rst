@@ -214,14 +214,16 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - The buffer proof showed that list counts add up, which holds while one entry sits on two lists and
        another on none.
      - high
-     - The proof now shows that every entry is on exactly one list, with heads, tails and counts
-       consistent.
-     - ``make formal``
+     - The proof now shows that every entry is on exactly one list, with heads, tails, counts and ranks
+       consistent. It is bounded at 6 cycles from reset, and a cover task shows that the bound reaches a
+       hold move, a full hold table, a time-out and a release. Induction stayed undecided.
+     - ``make formal``, ``unit-proofs``
    * - C9
      - No proof covered frame order across the trigger queue and the skip records.
      - medium
-     - A proof that each accept yields exactly one frame item in accept order, at a reduced queue.
-     - ``make formal``
+     - A proof that each accept yields exactly one frame item in accept order, at 4 queue entries and 2
+       skip records, bounded at 24 cycles from reset and without sync. It also found C11.
+     - ``make formal``, ``unit-proofs``
    * - C10
      - The RS multiplier cited a reference for a different basis.
      - low
