@@ -1245,8 +1245,29 @@ module tb_top;
   endfunction
 
   // FURTHER TESTS
+  // Each file of further tests runs from an initial block of its own, started by the main block for
+  // a test name that it does not know. This keeps every test coroutine small enough to compile.
+  longint test_length;
+  bit further_start = 1'b0;
+  bit trigger_done = 1'b0;
+  bit trigger_found;
+  bit control_done = 1'b0;
+  bit control_found;
+
   `include "tests_trigger.svh"
   `include "tests_control.svh"
+
+  initial begin
+    wait (further_start);
+    run_trigger_test(test_name, test_length, trigger_found);
+    trigger_done = 1'b1;
+  end
+
+  initial begin
+    wait (further_start);
+    run_control_test(test_name, test_length, control_found);
+    control_done = 1'b1;
+  end
 
   // MAIN
   initial begin
@@ -1292,10 +1313,10 @@ module tb_top;
       "target1_l100_w8": test_target1(100, 8, length);
       "target1_long": test_target1(100, 8, length);
       default: begin
-        bit found = 1'b0;
-        run_trigger_test(test_name, length, found);
-        if (!found) run_control_test(test_name, length, found);
-        if (!found) $fatal(1, "unknown test %s", test_name);
+        test_length = length;
+        further_start = 1'b1;
+        wait (trigger_done && control_done);
+        if (!trigger_found && !control_found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
 

@@ -20,6 +20,7 @@ module plt_match_formal
 
   logic queue_high;
   logic [QueueLevelW-1:0] queue_level;
+  logic accept_room;
   logic [NumRegions-1:0] hold_need;
   logic [NumRegions-1:0] walk_req_valid;
   walk_request_t [NumRegions-1:0] walk_req;
@@ -42,8 +43,10 @@ module plt_match_formal
       .cfg_i           (cfg_i),
       .chip_id_i       (8'h5C),
       .accept_i        (accept_i),
+      .accept_vetoed_i (1'b0),
       .queue_high_o    (queue_high),
       .queue_level_o   (queue_level),
+      .accept_room_o   (accept_room),
       .hold_need_o     (hold_need),
       .expire_late_i   (expire_late_i),
       .walk_req_valid_o(walk_req_valid),
