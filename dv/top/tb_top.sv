@@ -1216,7 +1216,8 @@ module tb_top;
     if (!rst_n) begin
       probe_accepts.delete();
     end else begin
-      int holds = 0;
+      int holds;
+      holds = 0;
       foreach (region_holds[r]) holds += region_holds[r];
       probe_holds = holds;
       if (holds > probe_holds_peak) probe_holds_peak = holds;

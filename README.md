@@ -92,7 +92,7 @@ requirements.
 |---|---|---|---|
 | Accept to last body word, event with no hits, L = 100, W = 8 | at most 100 cycles, no hold entry | 79 cycles, no hold entry | `make top-extract_timing` |
 | Accept to last body word, event with a 300-hit cluster in its oldest bin, L = 100, W = 8 | | 504 cycles | `make top-extract_timing` |
-| Peak hold entries in use over the eight regions in `target1_l100_w8` | | PEAK_HOLDS | `make top-target1_l100_w8` |
+| Peak hold entries in use over the eight regions in `target1_l100_w8` | | 17 of 64 (8 per region) | `make top-target1_l100_w8` |
 | Walker, quiet region | | 1.00 cycles per empty stream, status beat 2 cycles after the request, 1.00 hits per cycle, no idle cycle between queued streams | `make unit-buf` |
 
 | Check | Result | Make target |
