@@ -206,8 +206,9 @@ module plt_match_fetch
     `PLT_COVER(bin_dropped_behind_walks, more && drop && !region_idle[r])
   end
 
-  `PLT_COVER(requests_back_to_back, |(walk_req_valid_o & walk_req_ready_i & $past
-             (walk_req_valid_o & walk_req_ready_i)))
+  logic any_request_taken;
+  assign any_request_taken = |(walk_req_valid_o & walk_req_ready_i);
+  `PLT_COVER(requests_back_to_back, any_request_taken && $past(any_request_taken))
 
   // A waiting request keeps its bin. Its held and last flags may change, and it is withdrawn
   // only when it has gone stale. Checked outside the region loop, where Verilator 5.052 gave

@@ -403,8 +403,9 @@ module plt_sort
   `PLT_ASSERT(filled_record_has_lists, list_step |-> full_q[list_buffer])
   `PLT_ASSERT_KNOWN(out_valid_known, out_valid_o)
   `PLT_ASSERT_KNOWN(in_ready_known, in_ready_o)
-  `PLT_COVER(status_beats_back_to_back, stage_valid_q && stage_end_q && $past
-             (stage_valid_q && stage_end_q))
+  logic status_beat;
+  assign status_beat = stage_valid_q && stage_end_q;
+  `PLT_COVER(status_beats_back_to_back, status_beat && $past(status_beat))
   `PLT_COVER(fill_while_draining, fill_hit && issue && !op_end_q)
   `PLT_COVER(empty_stream_behind_full_buffers, fill_end && full_q == '1)
 
