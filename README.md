@@ -86,6 +86,7 @@ requirements.
 | 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 8,538 master accepts, L from 25 to 100 | `make unit-trig` |
 | 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 655 of 655 noisy pixels masked, 0 of 64,881 quiet pixels masked, all 256 columns over three sweeps (dwell 2,500 bins, threshold 1), about 6 minutes | `make target3-full` |
 | 3, first 64 columns (in CI) | as above | 166 of 166 noisy pixels masked, 0 of 64,881 quiet pixels masked | `make unit-mask` |
+| 3, census under target-1 traffic with 1 % noisy pixels and clusters in the watched column | no quiet pixel masked | 0 of 2,026 quiet pixels of the watched columns masked, 16 of 16 pixels that must be masked masked, 6 left open near dwell edges | `make top-census_top` |
 | 4. Repair of a single mask latch upset | within 8 us | worst 1,121 cycles (2.8 us) over 400 upsets, 2,205 cycles (5.5 us) with the host rewriting one column without pause | `make unit-mask` |
 
 | Extraction figure | Design figure | Measured | Make target |
@@ -97,7 +98,7 @@ requirements.
 
 | Check | Result | Make target |
 |---|---|---|
-| Line and branch coverage of the RTL | COVERAGE | `make coverage` |
+| Line and branch coverage of the RTL | 99.5 % (1,019 of 1,024 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
 | Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 12 minutes | `make formal` |
 | Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
