@@ -106,6 +106,7 @@ module plt_match
   // ACCEPT STAGE
   accept_stage_t accept_d, accept_q;
   logic [EventW-1:0] event_base;
+  logic [EventW-1:0] event_step;  // numbers taken in the cycle
   logic [EventW-1:0] event_count_d, event_count_q;
 
   // QUEUE
@@ -217,7 +218,8 @@ module plt_match
   // A vetoed edge takes its number ahead of a master accept in the same cycle, because the
   // repeat rule below treats the vetoed number as a gap before the next accept.
   assign event_base = tb_i.sync ? '0 : event_count_q;
-  assign event_count_d = event_base + EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
+  assign event_step = EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
+  assign event_count_d = event_base + event_step;
 
   always_comb begin
     accept_d = '0;
@@ -787,11 +789,8 @@ module plt_match
   logic frame_open_q;
   logic body_header0;
   logic write_owned_q;  // writer inside the entry at write_q
-  logic [EventW-1:0] event_step;  // numbers taken in the cycle
 
   assign body_header = header0_t'(body_o.data);
-  assign event_step = EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
-
   assign body_header0 = body_done && !body_o.reserve && (body_header.kind == WordHeader)
       && !body_header.second;
 

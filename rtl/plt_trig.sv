@@ -41,6 +41,7 @@ module plt_trig
   logic head_veto;
   logic accept_veto_q;
   logic accept_numbered_q;
+  logic edge_without_room;
   logic [VetoW-1:0] veto_total;
   logic [VetoW-1:0] veto_backlog_q;
 
@@ -127,6 +128,7 @@ module plt_trig
   );
 
   assign accept_rise = accept_sync && !accept_last_q;
+  assign edge_without_room = accept_rise && (mode == ModeSlave) && !accept_room_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,8 +146,8 @@ module plt_trig
       slave_accept_q.valid <= accept_rise && (mode == ModeSlave) && accept_room_i;
       slave_accept_q.bin <= bin_history_q[SyncStages-1];
       slave_accept_q.latency <= latency;
-      accept_veto_q <= accept_rise && (change_pending || ((mode == ModeSlave) && !accept_room_i));
-      accept_numbered_q <= accept_rise && (mode == ModeSlave) && !accept_room_i;
+      accept_veto_q <= (accept_rise && change_pending) || edge_without_room;
+      accept_numbered_q <= edge_without_room;
     end
   end
 
