@@ -242,12 +242,15 @@ module tb_top;
     plan_accept(model.cycle_of(accept_abs, phase));
   endfunction
 
-  // Directed hit of bin stamp_abs, transferred in cycle at unless its region is still busy.
+  // Directed hit of bin stamp_abs, transferred in cycle at unless its region is still busy. The label
+  // is taken from the chip's bin count, which restarts at every reset and sync while the absolute
+  // count of the model runs on.
   function automatic longint send(int col, int row, longint stamp_abs, int tot, longint at,
                                   bit exact = 1'b1);
     int region = col / RegionCols;
+    int stamp = int'((stamp_abs - model.abs_bin + model.bin) & 8'hFF);
     if (at < region_free[region]) at = region_free[region];
-    u_matrix.inject(col, row, int'(stamp_abs & 8'hFF), tot, at, exact);
+    u_matrix.inject(col, row, stamp, tot, at, exact);
     region_free[region] = at + 2;
     return at;
   endfunction
