@@ -207,15 +207,158 @@ package tb_top_pkg;
     longint first_cycle;
   endclass
 
+  // CONFIGURATION RECORD
+  // Every writable field of the triplicated configuration, as the host programs it.
+  typedef struct {
+    bit master;
+    bit sweep_enable;
+    bit census_enable;
+    bit throttle_enable;
+    bit [NumLayers-1:0] layer_enable;
+    int latency;
+    int window;
+    int late_limit;
+    int stretch;
+    int layers;
+    int dead_time;
+    int throttle_interval;
+    int throttle_count;
+    int census_dwell;
+    int census_threshold;
+    bit [7:0] irq_enable;
+    bit [NumCols-1:0] col_mask;
+  } tb_config_t;
+
+  localparam int ConfigRegs = 6 + plt_reg_pkg::ColMaskCount;
+  localparam logic [11:0] ConfigAddr[ConfigRegs] = '{
+      plt_reg_pkg::CtrlAddr,
+      plt_reg_pkg::TriggerAddr,
+      plt_reg_pkg::CoincAddr,
+      plt_reg_pkg::ThrottleAddr,
+      plt_reg_pkg::CensusAddr,
+      plt_reg_pkg::IrqEnableAddr,
+      plt_reg_pkg::ColMaskAddr,
+      plt_reg_pkg::ColMaskAddr + 12'h4,
+      plt_reg_pkg::ColMaskAddr + 12'h8,
+      plt_reg_pkg::ColMaskAddr + 12'hC,
+      plt_reg_pkg::ColMaskAddr + 12'h10,
+      plt_reg_pkg::ColMaskAddr + 12'h14,
+      plt_reg_pkg::ColMaskAddr + 12'h18,
+      plt_reg_pkg::ColMaskAddr + 12'h1C
+  };
+
+  // Register word of one configuration register.
+  function automatic logic [31:0] config_word(tb_config_t value, logic [11:0] addr);
+    plt_reg_pkg::ctrl_reg_t ctrl = '0;
+    plt_reg_pkg::trigger_reg_t trigger = '0;
+    plt_reg_pkg::coinc_reg_t coinc = '0;
+    plt_reg_pkg::throttle_reg_t throttle = '0;
+    plt_reg_pkg::census_reg_t census = '0;
+    case (addr)
+      plt_reg_pkg::CtrlAddr: begin
+        ctrl.layer_enable = value.layer_enable;
+        ctrl.throttle_enable = value.throttle_enable;
+        ctrl.census_enable = value.census_enable;
+        ctrl.sweep_enable = value.sweep_enable;
+        ctrl.mode = value.master;
+        return ctrl;
+      end
+      plt_reg_pkg::TriggerAddr: begin
+        trigger.latency = 7'(value.latency);
+        trigger.window = 4'(value.window);
+        trigger.late_limit = 7'(value.late_limit);
+        return trigger;
+      end
+      plt_reg_pkg::CoincAddr: begin
+        coinc.stretch = 6'(value.stretch);
+        coinc.layers = 3'(value.layers);
+        coinc.dead_time = 10'(value.dead_time);
+        return coinc;
+      end
+      plt_reg_pkg::ThrottleAddr: begin
+        throttle.interval = 16'(value.throttle_interval);
+        throttle.count = 8'(value.throttle_count);
+        return throttle;
+      end
+      plt_reg_pkg::CensusAddr: begin
+        census.dwell = 16'(value.census_dwell);
+        census.threshold = 8'(value.census_threshold);
+        return census;
+      end
+      plt_reg_pkg::IrqEnableAddr: return 32'(value.irq_enable);
+      default: begin
+        int index = (int'(addr) - int'(plt_reg_pkg::ColMaskAddr)) / 4;
+        return value.col_mask[32*index+:32];
+      end
+    endcase
+  endfunction
+
+  // The record with one register replaced by a word the chip holds.
+  function automatic tb_config_t config_merge(tb_config_t value, logic [11:0] addr,
+                                              logic [31:0] word);
+    plt_reg_pkg::ctrl_reg_t ctrl = word;
+    plt_reg_pkg::trigger_reg_t trigger = word;
+    plt_reg_pkg::coinc_reg_t coinc = word;
+    plt_reg_pkg::throttle_reg_t throttle = word;
+    plt_reg_pkg::census_reg_t census = word;
+    case (addr)
+      plt_reg_pkg::CtrlAddr: begin
+        value.layer_enable = ctrl.layer_enable;
+        value.throttle_enable = ctrl.throttle_enable;
+        value.census_enable = ctrl.census_enable;
+        value.sweep_enable = ctrl.sweep_enable;
+        value.master = ctrl.mode;
+      end
+      plt_reg_pkg::TriggerAddr: begin
+        value.latency = int'(trigger.latency);
+        value.window = int'(trigger.window);
+        value.late_limit = int'(trigger.late_limit);
+      end
+      plt_reg_pkg::CoincAddr: begin
+        value.stretch = int'(coinc.stretch);
+        value.layers = int'(coinc.layers);
+        value.dead_time = int'(coinc.dead_time);
+      end
+      plt_reg_pkg::ThrottleAddr: begin
+        value.throttle_interval = int'(throttle.interval);
+        value.throttle_count = int'(throttle.count);
+      end
+      plt_reg_pkg::CensusAddr: begin
+        value.census_dwell = int'(census.dwell);
+        value.census_threshold = int'(census.threshold);
+      end
+      plt_reg_pkg::IrqEnableAddr: value.irq_enable = word[7:0];
+      default: begin
+        int index = (int'(addr) - int'(plt_reg_pkg::ColMaskAddr)) / 4;
+        value.col_mask[32*index+:32] = word;
+      end
+    endcase
+    return value;
+  endfunction
+
+  // Reset values of the register map.
+  function automatic tb_config_t reset_config();
+    tb_config_t value;
+    value = config_merge(value, plt_reg_pkg::CtrlAddr, plt_reg_pkg::CtrlReset);
+    value = config_merge(value, plt_reg_pkg::TriggerAddr, plt_reg_pkg::TriggerReset);
+    value = config_merge(value, plt_reg_pkg::CoincAddr, plt_reg_pkg::CoincReset);
+    value = config_merge(value, plt_reg_pkg::ThrottleAddr, plt_reg_pkg::ThrottleReset);
+    value = config_merge(value, plt_reg_pkg::CensusAddr, plt_reg_pkg::CensusReset);
+    value = config_merge(value, plt_reg_pkg::IrqEnableAddr, plt_reg_pkg::IrqEnableReset);
+    value.col_mask = {plt_reg_pkg::ColMaskCount{plt_reg_pkg::ColMaskReset}};
+    return value;
+  endfunction
+
   // REFERENCE MODEL AND SCOREBOARD
   localparam int DeliveryLimit = 50;  // bins within which the matrix delivers a hit
 
   class tb_model;
     // configuration as programmed
-    int latency = 50;
-    int window = 4;
-    int late_limit = 50;
-    int late_limit_before = 50;
+    tb_config_t configuration;
+    int latency;
+    int window;
+    int late_limit;
+    int late_limit_before;
     longint config_cycle = -1000;
     bit master;
     bit trace;
@@ -306,8 +449,8 @@ package tb_top_pkg;
 
     // hot-column throttle
     bit throttle_on;
-    int throttle_interval = 4000;
-    int throttle_count = 200;
+    int throttle_interval;
+    int throttle_count;
     bit throttle_phase_known;
     longint throttle_phase;  // a cycle at an interval boundary
     bit throttle_counting;
@@ -356,9 +499,35 @@ package tb_top_pkg;
 
     function new(int chip);
       chip_id = chip;
+      take_reset_config();
     endfunction
 
     // CONFIGURATION
+    function void take_reset_config();
+      configuration = reset_config();
+      latency = configuration.latency;
+      window = configuration.window;
+      late_limit = configuration.late_limit;
+      late_limit_before = late_limit;
+      col_masked = configuration.col_mask;
+      throttle_on = configuration.throttle_enable;
+      throttle_interval = configuration.throttle_interval;
+      throttle_count = configuration.throttle_count;
+    endfunction
+
+    // Takes what the host has just written. The mode in force is left to the caller, because a mode
+    // change waits for the coincidences in flight.
+    function void configure(tb_config_t value);
+      if (value.latency != configuration.latency || value.window != configuration.window ||
+          value.late_limit != configuration.late_limit)
+        set_trigger(value.latency, value.window, value.late_limit);
+      for (int i = 0; i < plt_reg_pkg::ColMaskCount; i++)
+      if (value.col_mask[32*i+:32] != configuration.col_mask[32*i+:32])
+        set_col_mask(i, value.col_mask[32*i+:32]);
+      set_throttle(value.throttle_enable, value.throttle_interval, value.throttle_count);
+      configuration = value;
+    endfunction
+
     function void set_trigger(int new_latency, int new_window, int new_late_limit);
       late_limit_before = late_limit;
       latency = new_latency;
@@ -533,18 +702,11 @@ package tb_top_pkg;
       accept_in_last = 1'b0;
       accept_out_last = 1'b0;
       held_window_known = 1'b0;
-      latency = CfgReset.latency;
-      window = CfgReset.window;
-      late_limit = CfgReset.late_limit;
-      late_limit_before = late_limit;
-      master = 1'b0;
+      take_reset_config();
+      master = configuration.master;
       master_expected.delete();
-      col_masked = '0;
       mask_changes.delete();
       mask_change_cycles.delete();
-      throttle_on = 1'b0;
-      throttle_interval = 4000;
-      throttle_count = 200;
       throttle_phase_known = 1'b0;
       throttle_counting = 1'b0;
       throttled_sure = '0;
@@ -1355,6 +1517,12 @@ package tb_top_pkg;
     // FAST-OR
     // Counts the column edges per throttle interval. Edges within ThrottleMargin of a boundary may fall
     // in either interval, so the decision is taken after the zone and is open while the zone lasts.
+    // A synchronized line rises at most once in two cycles. A count that is not below half the
+    // interval and its boundary zones can therefore never be exceeded, and nothing is throttled.
+    function bit throttle_reachable();
+      return throttle_count < (throttle_interval + 2 * ThrottleMargin + 1) / 2;
+    endfunction
+
     function void throttle_step(bit [NumCols-1:0] edges);
       int position;
       bit in_zone;
@@ -1364,6 +1532,11 @@ package tb_top_pkg;
         return;
       end
       edges_since_enable |= edges;
+      if (!throttle_reachable()) begin
+        throttled_sure_now  = '0;
+        throttled_maybe_now = '0;
+        return;
+      end
       if (!throttle_phase_known) begin
         throttled_sure_now  = '0;
         throttled_maybe_now = edges_since_enable;
