@@ -144,6 +144,8 @@ module tb_top;
   longint region_free[NumRegions];
   bit busy_seen;
   int expected_vetoes = -1;  // checked against the veto counter when set
+  tb_config_t chip_config;  // as programmed through the host
+  tb_random config_rng;
 
   // COLUMN LINE ACTIVITY
   tb_random column_rng;
@@ -267,28 +269,109 @@ module tb_top;
     if (error) fail("host", model.now, $sformatf("read of %03x answered with pslverr", addr));
   endtask
 
-  // Programs L, W and the late limit, away from any accept.
-  task automatic set_trigger(int latency, int window, int late_limit);
-    trigger_reg_t value = '0;
-    logic [ApbDataW-1:0] readback;
-    value.latency = 7'(latency);
-    value.window = 4'(window);
-    value.late_limit = 7'(late_limit);
+  // CONFIGURATION
+  // Slave-mode setup. Fields the test leaves alone get values away from reset that its traffic does
+  // not feel: the throttle runs with a count above half its interval, which no line can exceed, and
+  // about a quarter of the columns are masked in the fast-OR.
+  function automatic tb_config_t base_config(int latency = 50, int window = 4,
+                                             int late_limit = 50);
+    tb_config_t value = reset_config();
+    value.layer_enable = 16'(config_rng.next()) & 16'h7FFF;
+    value.latency = latency;
+    value.window = window;
+    value.late_limit = late_limit;
+    value.stretch = 12;
+    value.layers = 4;
+    value.dead_time = 200;
+    value.throttle_enable = 1'b1;
+    value.throttle_interval = 400;
+    value.throttle_count = 250;
+    value.census_dwell = 2500;
+    value.census_threshold = 7;
+    value.irq_enable = 8'h5A;
+    for (int i = 0; i < ColMaskCount; i++)
+      value.col_mask[32*i+:32] = 32'(config_rng.next()) & 32'(config_rng.next());
+    return value;
+  endfunction
+
+  // Master-mode setup with every layer enabled and the stretch and layer count of reset. The dead
+  // time stays well below the 64 cycles the tests keep between particles.
+  function automatic tb_config_t master_config(int latency = 50, int window = 4,
+                                               int late_limit = 50);
+    tb_config_t reset = reset_config();
+    tb_config_t value = base_config(latency, window, late_limit);
+    value.master = 1'b1;
+    value.layer_enable = '1;
+    value.stretch = reset.stretch;
+    value.layers = reset.layers;
+    value.dead_time = 24;
+    return value;
+  endfunction
+
+  // Waits until no accept is due within 16 cycles and the last one is 16 cycles old.
+  task automatic accept_quiet();
     while (accept_plan.size() > 0 && accept_plan[0] < current() + 16) @(negedge clk);
     while (accept_hold > 0 || accept_gap > 0 || current() - model.last_accept_cycle < 16)
       @(negedge clk);
-    apb_write(TriggerAddr, value);
-    model.set_trigger(latency, window, late_limit);
+  endtask
+
+  // Writes one register from the record. The model takes exactly the fields of that register.
+  task automatic config_write(logic [ApbAddrW-1:0] addr);
+    logic [ApbDataW-1:0] word = config_word(chip_config, addr);
+    apb_write(addr, word);
+    model.configure(config_merge(model.configuration, addr, word));
+  endtask
+
+  task automatic config_check(string what);
+    foreach (ConfigAddr[i]) begin
+      logic [ApbDataW-1:0] value;
+      logic [ApbDataW-1:0] expected = config_word(chip_config, ConfigAddr[i]);
+      apb_read(ConfigAddr[i], value);
+      if (value !== expected)
+        fail("host", model.now, $sformatf(
+             "%s: %03x reads %08x, the configuration record gives %08x",
+             what,
+             ConfigAddr[i],
+             value,
+             expected
+             ));
+    end
+  endtask
+
+  // Programs every configuration register and reads all of them back. No coincidence may be in
+  // flight, so a change of mode takes effect at once.
+  task automatic program_config(tb_config_t value);
+    accept_quiet();
+    chip_config = value;
+    foreach (ConfigAddr[i]) config_write(ConfigAddr[i]);
+    model.master = chip_config.master;
+    config_check("programmed configuration");
+  endtask
+
+  // Programs L, W and the late limit, away from any accept.
+  task automatic set_trigger(int latency, int window, int late_limit);
+    logic [ApbDataW-1:0] readback;
+    accept_quiet();
+    chip_config.latency = latency;
+    chip_config.window = window;
+    chip_config.late_limit = late_limit;
+    config_write(TriggerAddr);
     apb_read(TriggerAddr, readback);
-    if (readback != value)
+    if (readback != config_word(chip_config, TriggerAddr))
       fail("host", model.now, $sformatf(
-           "trigger register reads %08x after writing %08x", readback, value));
+           "trigger register reads %08x after writing %08x",
+           readback,
+           config_word(
+               chip_config, TriggerAddr
+           )
+           ));
   endtask
 
   task automatic reset_chip(int length);
     rst_n = 1'b0;
     cycles(length);
     rst_n = 1'b1;
+    chip_config = reset_config();
     u_matrix.clear_golden();
     foreach (region_free[r]) region_free[r] = 0;
   endtask
@@ -420,6 +503,7 @@ module tb_top;
     longint base;
     longint at;
     u_serdes.set_ready(100, 8);
+    program_config(base_config());
     wait_live();
     base = model.abs_bin + 4;
     at   = model.cycle_of(base + 3, 0);
@@ -442,6 +526,7 @@ module tb_top;
     u_matrix.add_hot_pixel(140, 3, 2.0e5);
     u_layers.set_noise(2.0e5);
     u_serdes.set_ready(50, 8);
+    program_config(base_config());
     wait_live();
     for (int part = 0; part < 4; part++) begin
       traffic(40000, 4.0e4, 1.0e4, 200, 0.25);
@@ -454,6 +539,7 @@ module tb_top;
   task automatic test_gray_wrap();
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(80, 4);
+    program_config(base_config());
     wait_live();
     for (int turn = 0; turn < 3; turn++) begin
       longint wrap_abs = model.abs_bin + ((256 - model.bin) & 8'hFF) + 256 * (turn == 0 && model.bin > 200);
@@ -490,8 +576,7 @@ module tb_top;
   task automatic test_accept_expiry();
     u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 2);
-    wait_open();
-    set_trigger(100, 8, 50);
+    program_config(base_config(100, 8, 50));
     wait_live();
     for (int offset = -4; offset <= 4; offset++) begin
       longint oldest;
@@ -515,6 +600,7 @@ module tb_top;
   task automatic test_overlap();
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.1);
     u_serdes.set_ready(90, 8);
+    program_config(base_config());
     wait_live();
     for (int spacing = 1; spacing <= 4; spacing++) begin
       longint end_abs = model.abs_bin + 3;
@@ -533,8 +619,7 @@ module tb_top;
   task automatic test_derand_full();
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 8);
-    wait_open();
-    set_trigger(50, 8, 50);
+    program_config(base_config(50, 8, 50));
     wait_live();
     u_serdes.stall(60000);
     for (int i = 0; i < 14; i++) begin
@@ -557,8 +642,7 @@ module tb_top;
   task automatic test_skip_order();
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
-    wait_open();
-    set_trigger(60, 4, 50);
+    program_config(base_config(60, 4, 50));
     wait_live();
     for (int i = 0; i < 36; i++) plan_accept(current() + 2 + 5 * i);
     until_bin(model.abs_bin + 20);
@@ -579,8 +663,7 @@ module tb_top;
   task automatic test_hold_exhaust();
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
-    wait_open();
-    set_trigger(100, 8, 50);
+    program_config(base_config(100, 8, 50));
     wait_live();
     for (int round = 0; round < 3; round++) begin
       longint first_abs = model.abs_bin + 2;
@@ -602,6 +685,7 @@ module tb_top;
   task automatic test_link_stall();
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 8);
+    program_config(base_config());
     wait_live();
     u_serdes.stall(40000);
     for (int i = 0; i < 12; i++) begin
@@ -623,6 +707,7 @@ module tb_top;
     longint sync_abs;
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(70, 8);
+    program_config(base_config());
     wait_live();
     for (int round = 0; round < 3; round++) begin
       longint old_abs;
@@ -661,8 +746,10 @@ module tb_top;
     bit error;
     longint release_cycle;
     longint answered;
+    tb_config_t setup = base_config();
     u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.0);
     u_serdes.set_ready(60, 8);
+    program_config(setup);
     wait_live();
     for (int round = 0; round < 3; round++) begin
       traffic(12000 + 4000 * round, 2.0e5, 5.0e4, 150, 0.5);
@@ -674,11 +761,11 @@ module tb_top;
       u_matrix.inject(c + round, 3, int'(model.bin), 5, current(), 1'b0);
 
       // Register reads wait only for the reset synchronizer.
-      u_apb.read(TriggerAddr, value, error);
+      u_apb.read(ThrottleAddr, value, error);
       answered = model.now;
-      if (error || value != TriggerReset)
+      if (error || value != ThrottleReset)
         fail("host", model.now, $sformatf(
-             "first read after reset gives %08x, error %0d", value, error));
+             "first read after reset gives THROTTLE %08x, error %0d", value, error));
       if (answered - release_cycle > ResetSyncCycles + 1)
         fail("host", model.now, $sformatf(
              "register read answered %0d cycles after reset release", answered - release_cycle));
@@ -686,6 +773,8 @@ module tb_top;
       if (error || status.init_done || model.ports_open)
         fail("host", model.now, $sformatf(
              "STATUS reads %08x, error %0d, during the mask initialization", status, error));
+      config_check("after reset");
+      program_config(setup);
 
       // A golden mask read is answered only after the initialization.
       u_apb.read(MaskDataAddr, value, error);
@@ -712,8 +801,7 @@ module tb_top;
   // Hits whose list-write cycle falls just before or after the close and the expiry ticks.
   task automatic test_late_ages();
     u_serdes.set_ready(100, 2);
-    wait_open();
-    set_trigger(40, 1, 50);
+    program_config(base_config(40, 1, 50));
     wait_live();
     for (int round = 0; round < 4; round++) begin
       longint e = model.abs_bin + 4;
@@ -752,7 +840,7 @@ module tb_top;
   // The late limit is raised after the event was read.
   task automatic test_late_limit_change();
     u_serdes.set_ready(100, 2);
-    wait_open();
+    program_config(base_config(30, 1, 25));
     for (int round = 0; round < 3; round++) begin
       longint e;
       set_trigger(30, 1, 25);
@@ -772,6 +860,7 @@ module tb_top;
   // Several hits of one bin per region arrive in falling column order.
   task automatic test_reverse_columns();
     u_serdes.set_ready(100, 4);
+    program_config(base_config());
     wait_live();
     for (int round = 0; round < 4; round++) begin
       longint end_abs = model.abs_bin + 4;
@@ -796,6 +885,7 @@ module tb_top;
     int last_phase;
     longint at;
     u_serdes.set_ready(100, 4);
+    program_config(base_config());
     wait_live();
     for (int round = 0; round < 2; round++) begin
       int region = 3 + round;
@@ -851,9 +941,7 @@ module tb_top;
     int latencies[4] = '{25, 50, 100, 73};
     longint accept_cycle;
     u_serdes.set_ready(100, 4);
-    wait_open();
-    apb_write(CtrlAddr, CtrlReset | 32'h1);
-    model.master = 1'b1;
+    program_config(master_config(latencies[0], 4, 50));
     wait_live();
     expected_vetoes = 0;
     foreach (latencies[i]) begin
@@ -885,16 +973,20 @@ module tb_top;
 
   // MASTER MODE VETOES
   task automatic set_coinc(int stretch, int layers, int dead_time);
-    coinc_reg_t value = '0;
     logic [ApbDataW-1:0] readback;
-    value.stretch = 6'(stretch);
-    value.layers = 3'(layers);
-    value.dead_time = 10'(dead_time);
-    apb_write(CoincAddr, value);
+    chip_config.stretch = stretch;
+    chip_config.layers = layers;
+    chip_config.dead_time = dead_time;
+    config_write(CoincAddr);
     apb_read(CoincAddr, readback);
-    if (readback != value)
+    if (readback != config_word(chip_config, CoincAddr))
       fail("host", model.now, $sformatf(
-           "coincidence register reads %08x after writing %08x", readback, value));
+           "coincidence register reads %08x after writing %08x",
+           readback,
+           config_word(
+               chip_config, CoincAddr
+           )
+           ));
   endtask
 
   task automatic check_vetoes(string phase);
@@ -932,12 +1024,12 @@ module tb_top;
     int dead_times[4] = '{8, 57, 300, 1023};
     longint edge_cycle;
     longint wait_limit;
+    tb_config_t setup = master_config(25, 2, 50);
     u_serdes.set_ready(100, 4);
     u_layers.set_shape(2, 2, 0);
-    wait_open();
-    set_trigger(25, 2, 50);
-    apb_write(CtrlAddr, CtrlReset | 32'h1);
-    model.master = 1'b1;
+    setup.stretch = 4;
+    setup.dead_time = dead_times[0];
+    program_config(setup);
     wait_live();
     expected_vetoes = 0;
 
@@ -1021,8 +1113,7 @@ module tb_top;
   task automatic test_fastor_mask();
     localparam int Interval = 800;
     localparam int Count = 8;
-    throttle_reg_t throttle = '0;
-    ctrl_reg_t ctrl = CtrlReset;
+    tb_config_t setup = base_config();
     logic [ApbDataW-1:0] value;
     int hot = 200;
     int known = 0;
@@ -1034,11 +1125,11 @@ module tb_top;
     longint wait_limit;
     column_rng = new(longint'(seed) * 11 + 5);
     u_serdes.set_ready(100, 4);
+    setup.throttle_enable = 1'b0;
+    setup.throttle_interval = Interval;
+    setup.throttle_count = Count;
+    program_config(setup);
     wait_open();
-    throttle.interval = 16'(Interval);
-    throttle.count = 8'(Count);
-    apb_write(ThrottleAddr, throttle);
-    model.set_throttle(1'b0, Interval, Count);
 
     // COLUMN MASK
     // About a quarter of the columns and one whole region are masked in each round.
@@ -1046,8 +1137,8 @@ module tb_top;
       for (int i = 0; i < ColMaskCount; i++) begin
         logic [31:0] mask = 32'(rng.next()) & 32'(rng.next());
         if (i == 5 - 3 * round) mask = '1;
-        apb_write(ColMaskAddr + 12'(4 * i), mask);
-        model.set_col_mask(i, mask);
+        chip_config.col_mask[32*i+:32] = mask;
+        config_write(ColMaskAddr + 12'(4 * i));
         apb_read(ColMaskAddr + 12'(4 * i), value);
         if (value != mask)
           fail("host", model.now, $sformatf(
@@ -1071,14 +1162,12 @@ module tb_top;
     column_activity = 1'b0;
     foreach (column_rate[c]) column_rate[c] = 0.0;
     for (int i = 0; i < ColMaskCount; i++) begin
-      logic [31:0] mask = i == 3 ? 32'h0000_FFFF : '0;
-      apb_write(ColMaskAddr + 12'(4 * i), mask);
-      model.set_col_mask(i, mask);
+      chip_config.col_mask[32*i+:32] = i == 3 ? 32'h0000_FFFF : '0;
+      config_write(ColMaskAddr + 12'(4 * i));
     end
     cycles(2 * Interval + 200);
-    ctrl.throttle_enable = 1'b1;
-    apb_write(CtrlAddr, ctrl);
-    model.set_throttle(1'b1, Interval, Count);
+    chip_config.throttle_enable = 1'b1;
+    config_write(CtrlAddr);
     column_period[hot] = 20;
     column_activity = 1'b1;
     wait_limit = current() + 3 * Interval;
@@ -1159,6 +1248,7 @@ module tb_top;
     u_matrix.add_hot_pixel(col, 200, 2.0e6);
     u_matrix.add_hot_pixel(col + 1, 37, 2.0e6);
     u_serdes.set_ready(100, 4);
+    program_config(base_config());
     wait_live();
     for (int round = 0; round < 3; round++) begin
       for (int i = 0; i < 10; i++) plan_accept(current() + 150 + 400 * i);
@@ -1184,9 +1274,7 @@ module tb_top;
     for (int i = 0; i < 8; i++)
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
     u_serdes.set_ready(90, 8);
-    wait_open();
-    if (latency != model.latency || window != model.window)
-      set_trigger(latency, window, model.late_limit);
+    program_config(base_config(latency, window));
     wait_live();
     traffic(length, 2.0e4, 5.0e3, 300, 0.25);
     drain();
@@ -1281,6 +1369,8 @@ module tb_top;
     if (!$value$plusargs("cycles=%d", cycle_limit)) cycle_limit = 2_000_000;
     if (!$value$plusargs("length=%d", length)) length = 800_000;
     rng = new(longint'(seed));
+    config_rng = new(longint'(seed) * 13 + 7);
+    chip_config = reset_config();
     chip_id = 8'(rng.range(1, 254));
     model = new(int'(chip_id));
     model.trace = $test$plusargs("trace");

@@ -13,24 +13,6 @@
   endtask
 
   // HOST HELPERS
-  localparam int ConfigRegs = 6 + ColMaskCount;
-  localparam logic [ApbAddrW-1:0] ConfigAddr[ConfigRegs] = '{
-      CtrlAddr,
-      TriggerAddr,
-      CoincAddr,
-      ThrottleAddr,
-      CensusAddr,
-      IrqEnableAddr,
-      ColMaskAddr,
-      ColMaskAddr + 12'h4,
-      ColMaskAddr + 12'h8,
-      ColMaskAddr + 12'hC,
-      ColMaskAddr + 12'h10,
-      ColMaskAddr + 12'h14,
-      ColMaskAddr + 12'h18,
-      ColMaskAddr + 12'h1C
-  };
-
   int host_waited;  // wait states of the last access
   bit host_error;
   bit pready_checked = 1'b1;
@@ -194,16 +176,12 @@
     return value;
   endfunction
 
-  // Tells the model about a configuration value the chip now holds.
+  // Takes a configuration value the chip now holds into the record and the model.
   function automatic void model_config(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] value);
-    if (addr == TriggerAddr) begin
-      trigger_reg_t trigger = value;
-      model.set_trigger(int'(trigger.latency), int'(trigger.window), int'(trigger.late_limit));
-    end else if (addr == CtrlAddr) begin
-      model.master = value[0];
-    end else if (addr >= ColMaskAddr && addr < ColMaskAddr + 12'(4 * ColMaskCount)) begin
-      model.set_col_mask(int'(addr - ColMaskAddr) / 4, value);
-    end
+    if (!(addr inside {ConfigAddr})) return;
+    chip_config = config_merge(chip_config, addr, value);
+    model.configure(config_merge(model.configuration, addr, value));
+    if (addr == CtrlAddr) model.master = chip_config.master;
   endfunction
 
   // REGISTERS
@@ -249,6 +227,12 @@
         12'h0C5,
         12'h101
     };
+
+    // PROGRAMMED, THEN RESET
+    // Every configuration register is taken away from its reset value first, so the checks below
+    // show that a reset restores it.
+    program_config(base_config());
+    reset_chip(10);
 
     // FIRST ACCESS AFTER RESET
     // The reset was released at this falling edge.
@@ -298,6 +282,7 @@
     // READ AND WRITE
     // Every writable register gets all ones, zero, and random values and strobes, pprot included.
     apb_write(CtrlAddr, CtrlReset);
+    model_config(CtrlAddr, CtrlReset);
     foreach (rw_addr[i]) begin
       logic [ApbAddrW-1:0] addr = rw_addr[i];
       for (int p = 0; p < Patterns; p++) begin
@@ -321,6 +306,7 @@
 
     // CLAMPS AFTER A PARTIAL WRITE
     apb_write(TriggerAddr, TriggerReset);
+    model_config(TriggerAddr, TriggerReset);
     host(1'b1, TriggerAddr, 32'h0000_0000, 4'b0001, value);
     expected[TriggerAddr] = TriggerReset & 32'hFFFF_FF00 | 32'd25;
     expect_reg(TriggerAddr, expected[TriggerAddr], "latency byte written as 0");
@@ -333,6 +319,7 @@
     if (expected[CoincAddr][10:8] != 3'd4)
       fail("test", model.now, "the layers clamp was not exercised");
     model_config(TriggerAddr, expected[TriggerAddr]);
+    model_config(CoincAddr, expected[CoincAddr]);
 
     // READ-ONLY REGISTERS
     foreach (ro_addr[i]) begin
@@ -410,7 +397,7 @@
       errors[5] = host_error;
       host(1'b1, ColMaskAddr + 12'hC, 32'h1234_5678, 4'hF, results[6], 1'b1);
       errors[6] = host_error;
-      model.set_col_mask(3, 32'h1234_5678);
+      model_config(ColMaskAddr + 12'hC, 32'h1234_5678);
       host(1'b0, ColMaskAddr + 12'hC, '0, 4'h0, results[7], 1'b1);
       errors[7] = host_error;
       host(1'b1, StatusAddr, '1, 4'hF, results[8], 1'b1);
@@ -427,6 +414,7 @@
           results[9] != 0 || results[10] != expected[TriggerAddr])
         fail("host", model.now, $sformatf("back-to-back read data %p", results));
       expected[CensusAddr] = census_value;
+      model_config(CensusAddr, census_value);
       expected[ColMaskAddr+12'hC] = 32'h1234_5678;
       expected[MaskSelectAddr] = 32'h0000_053A;
       write_mask_word(5, 8'h3A, 32'h0000_0000);
@@ -436,7 +424,7 @@
     // RESET DURING AN ACCESS
     // A write whose setup phase falls in reset, held until the reset ends, is answered and done.
     apb_write(ColMaskAddr, 32'hDEAD_BEEF);
-    model.set_col_mask(0, 32'hDEAD_BEEF);
+    model_config(ColMaskAddr, 32'hDEAD_BEEF);
     trigger.latency = 7'd70;
     trigger.window = 4'd6;
     trigger.late_limit = 7'd30;
@@ -463,6 +451,7 @@
 
     // A read held across reset returns the reset value.
     apb_write(CoincAddr, 32'h0020_0210);
+    model_config(CoincAddr, 32'h0020_0210);
     fork
       reset_chip(9);
       begin
@@ -523,16 +512,15 @@
     longint stamp_abs;
     longint edge_cycle;
     int unused_phase;
-    ctrl_reg_t ctrl = CtrlReset;
+    tb_config_t setup = base_config(100, 8, 50);
     level_reg_t level;
     status_reg_t status;
 
     u_serdes.set_ready(100, 4);
-    wait_open();
-    ctrl.sweep_enable = 1'b0;
-    apb_write(CtrlAddr, ctrl);
-    apb_write(IrqEnableAddr, 32'h0000_00FF);
-    set_trigger(100, 8, 50);
+    setup.sweep_enable = 1'b0;
+    setup.layer_enable = '1;
+    setup.irq_enable = 8'hFF;
+    program_config(setup);
     wait_live();
     apb_write(IrqStatusAddr, 32'h0000_00FF);
     expect_reg(IrqStatusAddr, 32'h0, "IRQ_STATUS after clearing");
@@ -642,9 +630,9 @@
 
     // VETOED COINCIDENCES
     u_layers.set_shape(2, 2, 0);
-    ctrl.mode = ModeMaster;
-    apb_write(CtrlAddr, ctrl);
-    model.master = 1'b1;
+    chip_config.master = 1'b1;
+    config_write(CtrlAddr);
+    model.master = chip_config.master;
     set_coinc(4, 3, 300);
     expected_vetoes = 0;
     edge_cycle = coincidence_at(current() + 20, 1'b0);
@@ -751,12 +739,12 @@
     int unused_phase;
     int col;
     int row;
+    tb_config_t setup = base_config();
 
     u_serdes.set_ready(100, 4);
+    setup.irq_enable = 8'h01;
+    program_config(setup);
     wait_open();
-    apb_write(CtrlAddr, CtrlReset);
-    set_trigger(50, 4, 50);
-    apb_write(IrqEnableAddr, 32'h0000_0001);
     apb_write(IrqStatusAddr, 32'h0000_00FF);
 
     // LATCH UPSETS
@@ -943,30 +931,26 @@
     logic [ApbDataW-1:0] value;
     logic [ApbDataW-1:0] tmr_count;
     trigger_reg_t trigger;
-    throttle_reg_t throttle = '0;
-    census_reg_t census = '0;
+    tb_config_t setup = config_merge(reset_config(), CtrlAddr, 32'h5A3C_000A);
     int step = 0;
 
     u_serdes.set_ready(100, 4);
-    wait_open();
 
     // A CONFIGURATION AWAY FROM RESET
-    apb_write(CtrlAddr, 32'h5A3C_000A);
-    throttle.interval = 16'd1234;
-    throttle.count = 8'd77;
-    apb_write(ThrottleAddr, throttle);
-    model.set_throttle(1'b1, 1234, 77);
-    census.dwell = 16'd777;
-    census.threshold = 8'd9;
-    apb_write(CensusAddr, census);
-    set_trigger(60, 5, 45);
-    set_coinc(10, 3, 500);
-    for (int i = 0; i < ColMaskCount; i++) begin
-      logic [31:0] mask = 32'(rng.next());
-      apb_write(ColMaskAddr + 12'(4 * i), mask);
-      model.set_col_mask(i, mask);
-    end
-    apb_write(IrqEnableAddr, 32'h0000_0020);
+    setup.throttle_interval = 1234;
+    setup.throttle_count = 77;
+    setup.census_dwell = 777;
+    setup.census_threshold = 9;
+    setup.latency = 60;
+    setup.window = 5;
+    setup.late_limit = 45;
+    setup.stretch = 10;
+    setup.layers = 3;
+    setup.dead_time = 500;
+    for (int i = 0; i < ColMaskCount; i++) setup.col_mask[32*i+:32] = 32'(rng.next());
+    setup.irq_enable = 8'h20;
+    program_config(setup);
+    wait_open();
     apb_write(IrqStatusAddr, 32'h0000_00FF);
     read_config(config_value);
     read_counter(CntTmr, tmr_count);
@@ -1189,13 +1173,12 @@
 
   // Enables the census and tracks the columns it can reach in the given number of dwells.
   task automatic census_start(int dwells, int poll_gap);
-    ctrl_reg_t ctrl = CtrlReset;
     status_reg_t status;
     census_bound_t bound;
     longint enable_cycle = current();
     u_matrix.census_adopt = 1'b1;
-    ctrl.census_enable = 1'b1;
-    apb_write(CtrlAddr, ctrl);
+    chip_config.census_enable = 1'b1;
+    config_write(CtrlAddr);
     apb_read(StatusAddr, status);
     bound.col   = int'(status.census_col);
     bound.early = enable_cycle;
@@ -1421,7 +1404,7 @@
   task automatic test_census_top(longint length);
     localparam int Dwell = 5000;
     localparam int Threshold = 2;
-    census_reg_t census = '0;
+    tb_config_t setup = base_config(50, 4, 50);
     status_reg_t status;
     bit must_mask[int];
     bit must_not[int];
@@ -1431,12 +1414,10 @@
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_matrix.add_noisy_pixels(NumCols * NumRows / 100, 1.0e5);
     u_serdes.set_ready(90, 8);
-    wait_open();
-    set_trigger(50, 4, 50);
-    census.dwell = 16'(Dwell);
-    census.threshold = 8'(Threshold);
-    apb_write(CensusAddr, census);
-    apb_write(IrqEnableAddr, 32'h0000_0006);
+    setup.census_dwell = Dwell;
+    setup.census_threshold = Threshold;
+    setup.irq_enable = 8'h06;
+    program_config(setup);
     wait_live();
     census_start(dwells, 200);
     census_traffic(length, Dwell);
@@ -1553,7 +1534,7 @@
     localparam int Dwell = 1000;
     localparam int Threshold = 2;
     localparam int Columns = 4;
-    census_reg_t census = '0;
+    tb_config_t setup = base_config(100, 8, 50);
     status_reg_t status;
     logic [ApbDataW-1:0] value;
     int planned_masked[$];
@@ -1563,12 +1544,11 @@
     longint stop;
 
     u_serdes.set_ready(100, 4);
+    setup.census_dwell = Dwell;
+    setup.census_threshold = Threshold;
+    setup.irq_enable = 8'h02;
+    program_config(setup);
     wait_open();
-    set_trigger(100, 8, 50);
-    census.dwell = 16'(Dwell);
-    census.threshold = 8'(Threshold);
-    apb_write(CensusAddr, census);
-    apb_write(IrqEnableAddr, 32'h0000_0002);
     apb_write(IrqStatusAddr, 32'h0000_00FF);
     wait_live();
     census_start(Columns + 2, 32);

@@ -109,15 +109,18 @@
   endfunction
 
   task automatic enter_mode(bit master);
-    ctrl_reg_t ctrl = CtrlReset;
-    ctrl.mode = master;
-    apb_write(CtrlAddr, ctrl);
+    chip_config.master = master;
+    config_write(CtrlAddr);
   endtask
+
+  function automatic void start_finder();
+    u_layers.set_finder(chip_config.stretch, chip_config.layers, chip_config.layer_enable);
+  endfunction
 
   // Master mode from slave mode takes effect at once.
   task automatic enter_master();
     enter_mode(1'b1);
-    model.master = 1'b1;
+    model.master = chip_config.master;
     cycles(16);
   endtask
 
@@ -194,10 +197,9 @@
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
     u_serdes.set_ready(90, 8);
     u_layers.set_shape(4, 12, 2);
-    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
-    wait_open();
-    set_trigger(latency, window, model.late_limit);
-    enter_master();
+    program_config(master_config(latency, window));
+    start_finder();
+    cycles(16);
     expected_vetoes = 0;
     wait_live();
     master_traffic(length, 2.0e4, 5.0e3, 300, 0.25);
@@ -221,8 +223,7 @@
   task automatic test_queue_full_slave();
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
-    wait_open();
-    set_trigger(100, 8, 50);
+    program_config(base_config(100, 8, 50));
     expected_vetoes = 0;
     wait_live();
     for (int round = 0; round < 2; round++) begin
@@ -252,14 +253,16 @@
   // Coincidences 9 cycles apart, one above the minimum dead time, all in flight before the first
   // accept leaves, fill the queue while busy vetoes the new ones.
   task automatic test_queue_full_master();
+    tb_config_t setup = master_config(100, 8, 50);
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
     u_layers.set_shape(2, 2, 0);
-    wait_open();
-    set_trigger(100, 8, 50);
-    set_coinc(6, 3, 8);
-    u_layers.set_finder(6, 3, '1);
-    enter_master();
+    setup.stretch = 6;
+    setup.layers = 3;
+    setup.dead_time = 8;
+    program_config(setup);
+    start_finder();
+    cycles(16);
     expected_vetoes = 0;
     wait_live();
     for (int round = 0; round < 2; round++) begin
@@ -313,9 +316,9 @@
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(80, 8);
     u_layers.set_shape(4, 12, 2);
-    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
-    wait_open();
-    enter_master();
+    program_config(master_config());
+    start_finder();
+    cycles(16);
     expected_vetoes = 0;
     wait_live();
     for (int round = 0; round < 3; round++) begin
@@ -376,11 +379,11 @@
     u_matrix.set_traffic(20.0e6, 40, 1.0e-3, 0.0);
     u_serdes.set_ready(70, 8);
     u_layers.set_shape(4, 12, 2);
-    wait_open();
     for (int round = 0; round < 3; round++) begin
-      u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
-      if (round > 0) set_trigger(40 + 30 * round, 2 + 2 * round, 50);
-      enter_master();
+      if (round == 0) program_config(master_config());
+      else program_config(master_config(40 + 30 * round, 2 + 2 * round, 50));
+      start_finder();
+      cycles(16);
       expected_vetoes = 0;
       dropped_seen = model.master_dropped;
       wait_live();
@@ -416,12 +419,14 @@
       $display(
           "  reset %0d: CTRL read answered after %0d cycles, accept in cycle %0d after release",
           round, answered - release_cycle, accept_cycle - release_cycle);
+      config_check("after reset");
       while (model.pending.size() != 0) @(negedge clk);
       expected_vetoes = 0;
       check_vetoes($sformatf("after reset %0d", round));
     end
-    u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
-    enter_master();
+    program_config(master_config());
+    start_finder();
+    cycles(16);
     wait_live();
     master_traffic(30000, 2.0e5, 2.0e4, 150, 0.5);
     wait_triggers_done();
@@ -436,8 +441,7 @@
     level_reg_t level;
     u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
-    wait_open();
-    set_trigger(50, 8, 50);
+    program_config(base_config(50, 8, 50));
     expected_vetoes = 0;
     wait_live();
     u_serdes.stall(1_000_000);
@@ -488,10 +492,12 @@
   // vetoed and counted. In master mode without a change pending, accept_i is ignored.
   task automatic test_mode_change();
     int latencies[2] = '{50, 100};
+    tb_config_t setup = master_config(latencies[0], 4, 50);
     u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
     u_layers.set_shape(4, 12, 2);
-    wait_open();
+    setup.master = 1'b0;
+    program_config(setup);
     expected_vetoes = 0;
     foreach (latencies[round]) begin
       longint delay;
@@ -500,7 +506,7 @@
       set_trigger(latencies[round], 4, 50);
       delay = BinCycles * model.latency;
       wait_live();
-      u_layers.set_finder(int'(CfgReset.stretch), coinc_needed, '1);
+      start_finder();
 
       // slave mode
       for (int i = 0; i < 3; i++) plan_accept(current() + 20 + 60 * i);
@@ -538,7 +544,7 @@
       check_vetoes($sformatf("change pending, L = %0d", model.latency));
 
       // slave mode in force
-      model.master = 1'b0;
+      model.master = chip_config.master;
       for (int i = 0; i < 3; i++) plan_accept(current() + 10 + 40 * i);
       cycles(300);
       check_vetoes($sformatf("slave mode, L = %0d", model.latency));
@@ -550,7 +556,7 @@
       until_cycle(last_planned_accept() + 40);
       enter_mode(1'b0);
       cycles(16);
-      model.master = 1'b0;
+      model.master = chip_config.master;
       u_layers.stop_finder();
       plan_accept(current() + 12);
       cycles(200);
@@ -570,8 +576,7 @@
     for (int i = 0; i < 8; i++)
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
     u_serdes.set_ready(90, 8);
-    wait_open();
-    set_trigger(100, 8, model.late_limit);
+    program_config(base_config(100, 8, 50));
     expected_vetoes = 0;
     wait_live();
     burst_size = 4;
@@ -612,8 +617,7 @@
     longint base;
     int empty_holds;
     u_serdes.set_ready(100, 0);
-    wait_open();
-    set_trigger(100, 8, 50);
+    program_config(base_config(100, 8, 50));
     wait_live();
 
     base = model.abs_bin + 4;
