@@ -25,7 +25,7 @@ The chip is surrounded by these models:
   cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
 - The serializer raises ``link_ready_i`` at random, can stall for a given number of cycles, and flips up to 8
   code bytes per block. It logs every word as sent and as received in ``<test>.link``.
-- An APB4 host programs the trigger registers and reads the counters.
+- An APB4 host programs the configuration and reads the status registers and the counters.
 
 Reference model
 ---------------
@@ -103,6 +103,19 @@ Tests
 -----
 
 Each test has its own seed in ``dv/top/tests.txt``. Unless noted, L = 50, W = 4 and the late limit is 50.
+
+Every test starts by writing all configuration registers through the host and reading them back. The
+model takes its configuration from the same record as the host writes. After each reset in mid-run,
+``reset_traffic`` and ``reset_master`` read every configuration register at its reset value and then
+program the configuration again, and ``regs`` programs it once before its own reset. Fields that a test
+does not use are set away from their reset values where its stimulus cannot feel them, so that a lost
+write shows:
+
+- about a quarter of the columns are masked in the fast-OR,
+- the throttle is on with an interval of 400 cycles and a count of 250, which no column line can exceed,
+- in slave mode the layer enable, stretch, layer count and dead time differ from reset, and in master
+  mode the dead time is 24 cycles,
+- the census dwell and threshold differ from reset with the census off, and some interrupts are enabled.
 
 =======================  ==========================================================  =====================
 Test                     Stimulus                                                    Requirement or case
