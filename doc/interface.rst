@@ -134,6 +134,10 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
 - While a change of mode or of L is pending, every coincidence and every rising edge of ``accept_i`` is
   vetoed and counted in ``CNT_VETO``. A change takes effect only when no coincidence is in flight. In
   slave mode the delay line is empty, so a change made in slave mode takes effect at once.
+- A change from master to slave mode also waits until ``accept_o`` has been low for 16 cycles, so that
+  the tower's echo of the last accept meets the pending change and is vetoed. This holds for an echo
+  that is first sampled high on ``accept_i`` at the end of a cycle at most 17 cycles after the first
+  cycle of ``accept_o``. A later echo is taken as a slave accept.
 - An accept is also vetoed and counted in ``CNT_VETO`` when the trigger queue has no room for it (see
   Events and frames). In slave mode this applies to the ``accept_i`` edge. In master mode it is decided
   when the accept is due, and ``accept_o`` then stays low for it.

@@ -34,6 +34,8 @@ module plt_coinc
   localparam int unsigned LevelW = $clog2(DelayDepth + 1);
   localparam int unsigned PulseW = $clog2(AcceptPulseCycles);
   localparam logic [DeadTimeW-1:0] ShortestDead = DeadTimeW'(DeadTimeMin);
+  localparam int unsigned EchoQuietCycles = 16;
+  localparam int unsigned EchoW = $clog2(AcceptPulseCycles + EchoQuietCycles);
 
   logic [NumLayers-1:0] layer_sync;
   logic [NumLayers-1:0] layer_gated;
@@ -54,6 +56,8 @@ module plt_coinc
   logic [DeadTimeW-1:0] dead_count_q;
   logic change_pending;
   logic line_empty;
+  logic [EchoW-1:0] echo_wait_q;  // cycles until accept_o has been low for EchoQuietCycles
+  logic settle;
   logic take;
   logic veto_q;
 
@@ -179,15 +183,31 @@ module plt_coinc
 
   assign veto_o = veto_q;
 
+  // ECHO GUARD
+  // The tower may loop accept_o back to accept_i, so a change to slave mode also waits until
+  // accept_o has been low for EchoQuietCycles. Otherwise the echo of the last accept would reach
+  // the slave logic after the change and be numbered as a new accept.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      echo_wait_q <= '0;
+    end else if (head_due && room_i) begin
+      echo_wait_q <= EchoW'(AcceptPulseCycles + EchoQuietCycles - 1);
+    end else if (echo_wait_q != '0) begin
+      echo_wait_q <= echo_wait_q - 1'b1;
+    end
+  end
+
   // LATENCY AND MODE IN FORCE
   // A new latency or mode is applied only with the delay line empty. Entries in flight keep the
   // latency they were timed with, so their accepts leave at the old 8L.
+  assign settle = change_pending && line_empty && ((mode_i == ModeMaster) || (echo_wait_q == '0));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mode_q <= ModeSlave;
       latency_q <= LatencyW'(LatencyMin);
       delay_q <= TimeW'(BinCycles * LatencyMin - CoincCycles - 1);
-    end else if (change_pending && line_empty) begin
+    end else if (settle) begin
       mode_q <= mode_i;
       latency_q <= latency_i;
       delay_q <= TimeW'(latency_i) * TimeW'(BinCycles) - TimeW'(CoincCycles + 1);

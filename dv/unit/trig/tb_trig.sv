@@ -7,6 +7,8 @@ module tb_trig;
   localparam longint SyncCycles = 2;  // sample to synchronized value
   localparam longint DecisionCycles = 4;  // completing edge sample to the veto decision
   localparam longint PulseCycles = 4;
+  localparam longint EchoQuietCycles = 16;  // accept_o low before a change to slave mode
+  localparam int EchoLoopMax = 17;  // longest accept_o to accept_i loop whose echo is vetoed
   localparam int StretchMax = 32;
 
   // TESTBENCH SIZES
@@ -118,6 +120,7 @@ module tb_trig;
   int config_change;  // latency and mode changes under traffic
   int reset_traffic;
   int room_rate;  // cycles per 100 without room in the trigger queue
+  int echo_delay;  // accept_i driven from accept_o this many cycles later, off when negative
 
   // STIMULUS STATE
   logic [NumLayers-1:0] layer_future[Future];
@@ -130,6 +133,7 @@ module tb_trig;
   longint reset_release;
   logic reset_request;
   logic release_request;
+  logic echo_ring[64];
   event stepped;
   logic cfg_request;
   cfg_t cfg_requested;
@@ -161,6 +165,7 @@ module tb_trig;
   trig_mode_e mode_active;
   int latency_active;
   longint last_due;
+  longint last_pulse;  // first cycle of the last accept_o pulse
   longint last_take;
   int last_dead;
   logic accept_out_last;
@@ -277,6 +282,7 @@ module tb_trig;
     mode_active = ModeSlave;
     latency_active = LatencyMin;
     last_due = Never;
+    last_pulse = Never;
     last_take = Never;
     last_dead = 0;
     accept_out_last = 1'b0;
@@ -342,6 +348,7 @@ module tb_trig;
         expect_accept = 1'b1;
       end
       if (master_queue[i].due == cyc) begin
+        last_pulse = cyc;
         expect_int.valid = 1'b1;
         expect_int.bin = bin_q;
         expect_int.latency = LatencyW'(master_queue[i].latency);
@@ -492,6 +499,8 @@ module tb_trig;
     end else begin
       accept_in = 1'b0;
     end
+    echo_ring[cyc%64] = accept_out;
+    if (echo_delay >= 0) accept_in = echo_ring[(cyc-longint'(echo_delay))%64];
     if (chance(sync_rate, 10000)) sync_request = 1'b1;
     room = !chance(room_rate, 100);
 
@@ -519,6 +528,7 @@ module tb_trig;
     int latency_cfg;
     bit pending;
     bit line_empty;
+    bit echo_clear;
     bit accept_rise;
 
     // Fast-OR and throttle
@@ -625,8 +635,10 @@ module tb_trig;
       total_slave++;
     end
 
-    // Settings in force change only with the delay line empty
-    if (pending && line_empty) begin
+    // Settings in force change only with the delay line empty, and a change to slave mode also
+    // waits until accept_o has been low for EchoQuietCycles
+    echo_clear = (cyc - last_pulse) >= PulseCycles + EchoQuietCycles - 1;
+    if (pending && line_empty && ((cfg.mode == ModeMaster) || echo_clear)) begin
       latency_active = latency_cfg;
       mode_active = cfg.mode;
     end
@@ -670,6 +682,7 @@ module tb_trig;
     config_change = 0;
     reset_traffic = 0;
     room_rate = 0;
+    echo_delay = -1;
   endtask
 
   task automatic restart(cfg_t setting);
@@ -808,9 +821,58 @@ module tb_trig;
              edges_driven, slave_seen - slave_start, veto_accept_edge - edge_vetoes_start);
   endtask
 
+  // ECHO OF OUR OWN ACCEPT
+  // accept_i is looped back from accept_o with the given delay, and the change to slave mode is
+  // written with one coincidence in flight. An echo within EchoLoopMax cycles meets the pending
+  // change and is vetoed without a number. A later one is a normal slave accept.
+  task automatic echo_loop(int delay);
+    cfg_t setting;
+    longint master_start;
+    longint slave_start;
+    longint edge_vetoes_start;
+    longint edge_pulses_start;
+    bit vetoed;
+
+    quiet_knobs();
+    col_rate = 0;
+    setting = master_cfg(1, 2, LatencyMin, DeadTimeMin);
+    restart(setting);
+    echo_delay = delay;
+    cycles(50);
+
+    master_start = master_seen;
+    slave_start = slave_seen;
+    edge_vetoes_start = veto_accept_edge;
+    edge_pulses_start = edge_pulses_seen;
+    schedule_layer(4, cyc + 1, 3);
+    schedule_layer(5, cyc + 1, 3);
+    cycles(40);
+    if (unmatched.size() != 1) fail($sformatf("%0d coincidences in flight", unmatched.size()));
+    setting.mode = ModeSlave;
+    change_cfg(setting);
+    cycles(int'(BinCycles * LatencyMin) + 200);
+    echo_delay = -1;
+    cycles(10);
+
+    vetoed = (delay <= EchoLoopMax);
+    if (master_seen - master_start != 1) fail("the accept in flight did not leave");
+    if (slave_seen - slave_start != longint'(!vetoed)) begin
+      fail($sformatf("echo after %0d cycles gave %0d slave accepts", delay,
+                     slave_seen - slave_start));
+    end
+    if (veto_accept_edge - edge_vetoes_start != longint'(vetoed)) begin
+      fail($sformatf("echo after %0d cycles vetoed %0d times", delay,
+                     veto_accept_edge - edge_vetoes_start));
+    end
+    if (edge_pulses_seen != edge_pulses_start) fail("an echo took an event number");
+    $display("%-28s %s", $sformatf("echo loop %0d cycles", delay),
+             vetoed ? "vetoed while pending" : "slave accept");
+  endtask
+
   // MAIN
   initial begin
     cfg_t setting;
+    automatic int echo_delays[6] = '{0, 1, 3, 8, EchoLoopMax, EchoLoopMax + 1};
     automatic int target_configs = 0;
     automatic int total_target_accepts = 0;
 
@@ -854,6 +916,7 @@ module tb_trig;
     flight_max = 0;
     foreach (layer_future[i]) layer_future[i] = '0;
     foreach (col_future[i]) col_future[i] = '0;
+    foreach (echo_ring[i]) echo_ring[i] = 1'b0;
     quiet_knobs();
     cycles(20);
 
@@ -980,6 +1043,9 @@ module tb_trig;
     // MASTER TO SLAVE WITH ACCEPT EDGES
     master_to_slave(1'b0);
     master_to_slave(1'b1);
+
+    // ECHO OF OUR OWN ACCEPT
+    foreach (echo_delays[i]) echo_loop(echo_delays[i]);
 
     // SETTINGS OUT OF RANGE
     quiet_knobs();
