@@ -333,10 +333,15 @@ module plt_census
             state_q <= CensusScan;
           end
         end
+        // A census stopped during its last word keeps the column for its next dwell.
         CensusNext: begin
           dwell_q <= '0;
-          col_q   <= (32'(col_q) == NumColumns - 1) ? '0 : col_q + 1'b1;
-          state_q <= cfg_i.census_enable ? CensusCount : CensusIdle;
+          if (cfg_i.census_enable) begin
+            col_q   <= (32'(col_q) == NumColumns - 1) ? '0 : col_q + 1'b1;
+            state_q <= CensusCount;
+          end else begin
+            state_q <= CensusIdle;
+          end
         end
         default: state_q <= CensusIdle;
       endcase
@@ -412,6 +417,7 @@ module plt_census
   `PLT_ASSERT(log_pop_when_valid, census_log_pop_i |-> log_out_valid)
   `PLT_ASSERT(log_level_bound, 32'(log_level) <= LogDepth)
   `PLT_ASSERT(column_in_range, 32'(col_q) < NumColumns)
+  `PLT_ASSERT(stop_keeps_column, state_q == CensusNext && !cfg_i.census_enable |=> $stable(col_q))
 
   for (genvar i = 0; i < HitDepth; i++) begin : g_entry_check
     `PLT_ASSERT(entry_within_horizon,

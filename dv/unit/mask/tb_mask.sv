@@ -1564,7 +1564,7 @@ module tb_mask;
   // TEST: CENSUS DISABLE
   // The enable is cleared in each phase of a dwell. While hits wait (counting or draining) the
   // census stops at once and the waiting hits count as drops. While it decides, the golden word in
-  // hand is finished and logged, and no later word is touched.
+  // hand is finished and logged, no later word is touched, and the column is kept.
   task automatic census_disable_setup(int dwell, string what);
     @(negedge clk);
     cfg.census_enable = 1'b0;
@@ -1611,6 +1611,7 @@ module tb_mask;
     int global_col;
     int none[$];
     int first_word[$];
+    int last_word[$];
     longint start;
 
     // Counting with four hits waiting for their check age
@@ -1645,6 +1646,19 @@ module tb_mask;
     end
     first_word = '{3, 9};
     census_disable_check("census off while deciding", global_col, 0, first_word);
+
+    // Deciding, cleared while the golden word of the column's last word is written
+    census_disable_setup(20, "census off in the last word");
+    cfg.census_threshold = 8'd1;
+    global_col = int'(census_col);
+    for (int i = 0; i < 3; i++) send_tap(global_col, 230, 1'b0, 110);
+    start = now_bin();
+    while (!(dut.u_census.write_valid_o && dut.u_census.write_addr_o[2:0] == 3'd7)) begin
+      @(posedge clk);
+      if (now_bin() - start > 200) $fatal(1, "census off in the last word: no write of word 7");
+    end
+    last_word = '{230};
+    census_disable_check("census off in the last word", global_col, 0, last_word);
     $display("census disable: stops while counting, draining and deciding, waiting hits counted");
   endtask
 
