@@ -254,13 +254,15 @@ module plt_mask_sweep
   assign cfg_col_o = chain_job_q.col;
   assign cfg_capture_o = (chain_q == ChainCapture);
   assign cfg_shift_o = shift;
-  assign cfg_data_o = golden_byte;
+  // The word FIFO storage has no reset, so the data lines are held low outside a shift.
+  assign cfg_data_o = shift ? golden_byte : '0;
   assign cfg_update_o = (chain_q == ChainFinish) && (chain_job_q.reload || mismatch_q);
   assign col_reload_o = (chain_q == ChainFinish) && chain_job_q.reload;
   assign latch_mismatch_o = (chain_q == ChainFinish) && !chain_job_q.reload && mismatch_q;
 
   // ASSERTIONS
   `PLT_ASSERT(one_chain_command, $onehot0({cfg_capture_o, cfg_shift_o, cfg_update_o}))
+  `PLT_ASSERT(data_low_outside_shift, !cfg_shift_o |-> cfg_data_o == '0)
   `PLT_ASSERT(column_stable, chain_q inside {ChainShift, ChainFinish} |-> $stable(cfg_col_o))
   `PLT_ASSERT(capture_starts_column, cfg_capture_o |=> chain_q == ChainShift && $stable(cfg_col_o))
   `PLT_ASSERT(full_column_shifted, chain_q == ChainFinish |-> shift_count_q == '0)

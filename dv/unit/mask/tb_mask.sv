@@ -277,6 +277,30 @@ module tb_mask;
     end
   end
 
+  // Every chain output must be low in reset and after it, until the first capture of the region.
+  bit chain_fresh[NumRegions];
+  int unsigned chain_reset_checks = 0;
+
+  // Sampled 1 ns after the falling edge, where the testbench changes the reset. The first falling
+  // edge is the clock's start at time 0, before the reset has acted.
+  always @(negedge clk) begin
+    #1;
+    for (int r = 0; r < NumRegions && cycle > 0; r++) begin
+      if (!rst_n) chain_fresh[r] = 1'b1;
+      if (chain_fresh[r] && rst_n && cfg_capture[r]) begin
+        chain_fresh[r] = 1'b0;
+      end else if (chain_fresh[r]) begin
+        if (cfg_col[r] !== '0 || cfg_capture[r] !== 1'b0 || cfg_shift[r] !== 1'b0
+            || cfg_update[r] !== 1'b0 || cfg_data_out[r] !== '0) begin
+          $fatal(1, "chain %0d: outputs col %h capture %b shift %b update %b data %h %s", r,
+                 cfg_col[r], cfg_capture[r], cfg_shift[r], cfg_update[r], cfg_data_out[r],
+                 rst_n ? "before the first capture" : "in reset");
+        end
+        chain_reset_checks++;
+      end
+    end
+  end
+
   function automatic bit latches_match_golden(int region, int col);
     for (int row = 0; row < NumRows; row++) begin
       if (latch[region][col][row] !== golden_bit(region, col, row)) return 1'b0;
@@ -1921,6 +1945,9 @@ module tb_mask;
       test_target3();
     end
 
+    if (chain_reset_checks == 0) $fatal(1, "chain outputs never checked in reset");
+    $display("chain outputs low in %0d region cycles of reset and before the first capture",
+             chain_reset_checks);
     $display("PASS tb_mask");
     $finish;
   end
