@@ -8,7 +8,7 @@ module plt_counters
     input  logic                                         clk_i,
     input  logic                                         rst_ni,
     input  count_event_t                                 events_i,
-    input  logic                                         tmr_error_i,
+    input  logic                                         tmr_error_i,  // registered already
     input  logic         [NumCounters-1:0]               clear_i,
     output logic         [NumCounters-1:0][CounterW-1:0] count_o
 );
@@ -16,7 +16,6 @@ module plt_counters
   localparam int unsigned IncW = $clog2(NumRegions + 1);
 
   count_event_t events_q;
-  logic tmr_error_q;
   logic [NumCounters-1:0][IncW-1:0] inc_d;
   logic [NumCounters-1:0][IncW-1:0] inc_q;
   logic [NumCounters-1:0][CounterW-1:0] count_q;
@@ -34,10 +33,8 @@ module plt_counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       events_q <= '0;
-      tmr_error_q <= 1'b0;
     end else begin
       events_q <= events_i;
-      tmr_error_q <= tmr_error_i;
     end
   end
 
@@ -57,7 +54,7 @@ module plt_counters
     inc_d[CntVeto] = IncW'(events_q.veto);
     inc_d[CntSkipped] = IncW'(events_q.skipped);
     inc_d[CntFrame] = IncW'(events_q.frame);
-    inc_d[CntTmr] = IncW'(tmr_error_q);
+    inc_d[CntTmr] = IncW'(tmr_error_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

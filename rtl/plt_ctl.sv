@@ -154,6 +154,7 @@ module plt_ctl
   census_log_reg_t census_log_read;
   mask_select_reg_t mask_select_q, mask_select_new;
   irq_reg_t source_d, source_q;
+  irq_reg_t source_set;
   irq_reg_t sticky_q;
   irq_reg_t sticky_clear;
   logic busy_prev_q;
@@ -527,9 +528,15 @@ module plt_ctl
     source_d.census_overflow = status_i.census_log_overflow && !overflow_prev_q;
     source_d.skipped = events_i.skipped;
     source_d.busy = status_i.busy && !busy_prev_q;
-    source_d.tmr = tmr_error;
     source_d.hit_overflow = |events_i.hit_overflow;
     source_d.init_done = status_i.init_done && !init_done_prev_q;
+  end
+
+  // The disagreement of the copies is registered in plt_tmr_reg already, so tmr_error joins the
+  // other sources at the source_q stage and sets its bit two cycles after the disagreement.
+  always_comb begin
+    source_set = source_q;
+    source_set.tmr = tmr_error;
   end
 
   always_comb begin
@@ -551,7 +558,7 @@ module plt_ctl
       irq_q <= 1'b0;
     end else begin
       source_q <= source_d;
-      sticky_q <= (sticky_q & ~sticky_clear) | source_q;
+      sticky_q <= (sticky_q & ~sticky_clear) | source_set;
       busy_prev_q <= status_i.busy;
       overflow_prev_q <= status_i.census_log_overflow;
       init_done_prev_q <= status_i.init_done;

@@ -745,7 +745,8 @@ module tb_ctl;
     cum[CntVeto] += events.veto;
     cum[CntSkipped] += events.skipped;
     cum[CntFrame] += events.frame;
-    if (upset_at.exists(t - 2) || glitch_at.exists(t - 2)) cum[CntTmr] += 1;
+    // An upset or voter glitch in cycle t - 1 makes the copies disagree in cycle t
+    if (upset_at.exists(t - 1) || glitch_at.exists(t - 1)) cum[CntTmr] += 1;
     foreach (cum[k]) cum_at[t][k] = cum[k];
 
     // DOUBLE-ERROR ADDRESS
@@ -763,7 +764,7 @@ module tb_ctl;
         !(status_at.exists(t - 1) && status_at[t-1].census_log_overflow);
     source[3] = events.skipped;
     source[4] = status.busy && !(status_at.exists(t - 1) && status_at[t-1].busy);
-    source[5] = upset_at.exists(t - 2) || glitch_at.exists(t - 2);
+    source[5] = upset_at.exists(t - 1) || glitch_at.exists(t - 1);
     source[6] = |events.hit_overflow;
     source[7] = status.init_done && !(status_at.exists(t - 1) && status_at[t-1].init_done);
     source_at[t] = source;
@@ -773,12 +774,12 @@ module tb_ctl;
       sticky_at[t] = sticky_at[t-1] & ~(clear_at.exists(t - 1) ? clear_at[t-1] : '0);
     end
     if (source_at.exists(t - 2)) sticky_at[t] |= source_at[t-2];
-    enable_at[t] = cfg_visible.irq_enable;
+    // A glitch of voter 0 shows on cfg_o and on the interrupt enable for its cycle only.
+    glitch_now = glitch_at.exists(t) ? cfg_t'(glitch_at[t][0]) : '0;
+    enable_at[t] = cfg_visible.irq_enable ^ glitch_now.irq_enable;
     expected_irq = sticky_at.exists(t - 1) && |(sticky_at[t-1] & enable_at[t-1]);
 
     // OUTPUT CHECKS
-    // A glitch of voter 0 shows on cfg_o for its cycle only.
-    glitch_now = glitch_at.exists(t) ? cfg_t'(glitch_at[t][0]) : '0;
     true_vote = cfg ^ glitch_now;
     if (true_vote !== cfg_visible) begin
       fail($sformatf("cfg_o %h, expected %h", cfg, cfg_visible));
@@ -1271,6 +1272,66 @@ module tb_ctl;
     apb_read(TriggerAddr, value);
   endtask
 
+  // TMR EVENT TIMING
+  // An upset applied at the end of cycle u makes the copies disagree in cycle u + 1. A read of
+  // CNT_TMR and one of IRQ_STATUS follow the upset by 0 to 7 idle cycles. The disagreement must
+  // show in IRQ_STATUS.tmr from the cycle two after it, and in a counter read whose setup phase is
+  // three or more cycles after it, with irq_o following the bit one cycle later.
+  task automatic test_tmr_timing();
+    bit count_early = 0;
+    bit count_late = 0;
+    bit status_early = 0;
+    bit status_late = 0;
+
+    apb_write(IrqEnableAddr, 32'h20);
+    for (int unsigned gap = 0; gap < 8; gap++) begin
+      int unsigned count_id;
+      int unsigned status_id;
+      apb_rsp_t count_response;
+      apb_rsp_t status_response;
+      logic [31:0] count_before;
+      logic [31:0] count_expected;
+      longint upset_cycle;
+      longint disagree;
+      longint count_setup;
+      longint status_setup;
+
+      apb_write(IrqStatusAddr, 32'h20);
+      apb_read(CntTmrAddr, count_before);
+      idle_cycles(3);
+      apb_submit(CntTmrAddr, 1'b0, '0, 4'h0, gap, count_id);
+      apb_submit(IrqStatusAddr, 1'b0, '0, 4'h0, 0, status_id);
+      inject_upset({CfgW'(0), CfgW'(1) << (40 + gap), CfgW'(0)});
+      void'(upset_at.last(upset_cycle));
+      disagree = upset_cycle + 1;
+      apb_wait(count_id, count_response);
+      apb_wait(status_id, status_response);
+      count_setup = count_response.done_cycle - 1 - longint'(count_response.waits);
+      status_setup = status_response.done_cycle - 1 - longint'(status_response.waits);
+
+      count_expected = count_before + 32'(count_setup >= disagree + 3);
+      if (count_response.rdata !== count_expected) begin
+        fail($sformatf("CNT_TMR read %0d cycles after the disagreement is %0d, expected %0d",
+                       count_setup - disagree, count_response.rdata, count_expected));
+      end
+      if (status_response.rdata[5] !== (status_setup >= disagree + 2)) begin
+        fail($sformatf("IRQ_STATUS.tmr read %0d cycles after the disagreement is %b",
+                       status_setup - disagree, status_response.rdata[5]));
+      end
+      if (count_setup >= disagree + 3) count_late = 1;
+      else count_early = 1;
+      if (status_setup >= disagree + 2) status_late = 1;
+      else status_early = 1;
+      idle_cycles(4);
+    end
+    if (!(count_early && count_late && status_early && status_late)) begin
+      fail("TMR timing reads did not fall on both sides of the event");
+    end
+    apb_write(IrqStatusAddr, 32'h20);
+    apb_write(IrqEnableAddr, 32'h00);
+    $display("TMR: IRQ_STATUS.tmr and CNT_TMR reads placed around the disagreement");
+  endtask
+
   // A voter output is glitched in the cycle of a partial write, on bits that the write leaves
   // alone. Only that voter's copy may take the glitch, the next vote must repair it and count it,
   // and every register must read back as written.
@@ -1459,6 +1520,7 @@ module tb_ctl;
     test_counters();
     test_random_traffic();
     test_tmr();
+    test_tmr_timing();
     test_voter_glitch();
     test_reset_mid_access();
     test_header();
