@@ -499,8 +499,8 @@ module tb_trig;
     end else begin
       accept_in = 1'b0;
     end
-    echo_ring[cyc%64] = accept_out;
-    if (echo_delay >= 0) accept_in = echo_ring[(cyc-longint'(echo_delay))%64];
+    echo_ring[int'(cyc%64)] = accept_out;
+    if (echo_delay >= 0) accept_in = echo_ring[int'((cyc-longint'(echo_delay))%64)];
     if (chance(sync_rate, 10000)) sync_request = 1'b1;
     room = !chance(room_rate, 100);
 
