@@ -277,6 +277,30 @@ module tb_mask;
     end
   end
 
+  // Every chain output must be low in reset and after it, until the first capture of the region.
+  bit chain_fresh[NumRegions];
+  int unsigned chain_reset_checks = 0;
+
+  // Sampled 1 ns after the falling edge, where the testbench changes the reset. The first falling
+  // edge is the clock's start at time 0, before the reset has acted.
+  always @(negedge clk) begin
+    #1;
+    for (int r = 0; r < NumRegions && cycle > 0; r++) begin
+      if (!rst_n) chain_fresh[r] = 1'b1;
+      if (chain_fresh[r] && rst_n && cfg_capture[r]) begin
+        chain_fresh[r] = 1'b0;
+      end else if (chain_fresh[r]) begin
+        if (cfg_col[r] !== '0 || cfg_capture[r] !== 1'b0 || cfg_shift[r] !== 1'b0
+            || cfg_update[r] !== 1'b0 || cfg_data_out[r] !== '0) begin
+          $fatal(1, "chain %0d: outputs col %h capture %b shift %b update %b data %h %s", r,
+                 cfg_col[r], cfg_capture[r], cfg_shift[r], cfg_update[r], cfg_data_out[r],
+                 rst_n ? "before the first capture" : "in reset");
+        end
+        chain_reset_checks++;
+      end
+    end
+  end
+
   function automatic bit latches_match_golden(int region, int col);
     for (int row = 0; row < NumRows; row++) begin
       if (latch[region][col][row] !== golden_bit(region, col, row)) return 1'b0;
@@ -1564,7 +1588,7 @@ module tb_mask;
   // TEST: CENSUS DISABLE
   // The enable is cleared in each phase of a dwell. While hits wait (counting or draining) the
   // census stops at once and the waiting hits count as drops. While it decides, the golden word in
-  // hand is finished and logged, and no later word is touched.
+  // hand is finished and logged, no later word is touched, and the column is kept.
   task automatic census_disable_setup(int dwell, string what);
     @(negedge clk);
     cfg.census_enable = 1'b0;
@@ -1611,6 +1635,7 @@ module tb_mask;
     int global_col;
     int none[$];
     int first_word[$];
+    int last_word[$];
     longint start;
 
     // Counting with four hits waiting for their check age
@@ -1645,6 +1670,19 @@ module tb_mask;
     end
     first_word = '{3, 9};
     census_disable_check("census off while deciding", global_col, 0, first_word);
+
+    // Deciding, cleared while the golden word of the column's last word is written
+    census_disable_setup(20, "census off in the last word");
+    cfg.census_threshold = 8'd1;
+    global_col = int'(census_col);
+    for (int i = 0; i < 3; i++) send_tap(global_col, 230, 1'b0, 110);
+    start = now_bin();
+    while (!(dut.u_census.write_valid_o && dut.u_census.write_addr_o[2:0] == 3'd7)) begin
+      @(posedge clk);
+      if (now_bin() - start > 200) $fatal(1, "census off in the last word: no write of word 7");
+    end
+    last_word = '{230};
+    census_disable_check("census off in the last word", global_col, 0, last_word);
     $display("census disable: stops while counting, draining and deciding, waiting hits counted");
   endtask
 
@@ -1907,6 +1945,9 @@ module tb_mask;
       test_target3();
     end
 
+    if (chain_reset_checks == 0) $fatal(1, "chain outputs never checked in reset");
+    $display("chain outputs low in %0d region cycles of reset and before the first capture",
+             chain_reset_checks);
     $display("PASS tb_mask");
     $finish;
   end
