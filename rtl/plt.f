@@ -24,6 +24,7 @@ rtl/plt_mask.sv
 rtl/plt_fastor.sv
 rtl/plt_coinc.sv
 rtl/plt_trig.sv
+rtl/plt_tmr_vote.sv
 rtl/plt_tmr_reg.sv
 rtl/plt_counters.sv
 rtl/plt_ctl.sv

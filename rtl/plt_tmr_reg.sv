@@ -25,6 +25,9 @@ module plt_tmr_reg #(
   logic [Width-1:0] value0;
   logic [Width-1:0] value1;
   logic [Width-1:0] value2;
+  logic [Width-1:0] reload0;
+  logic [Width-1:0] reload1;
+  logic [Width-1:0] reload2;
   logic [Width-1:0] next0;
   logic [Width-1:0] next1;
   logic [Width-1:0] next2;
@@ -40,32 +43,59 @@ module plt_tmr_reg #(
   assign voter_glitch = '0;
 `endif
 
-  // VOTERS
+  // VOTERS AND RELOAD
+  // Each copy has its own voter and load multiplexer in an instance of its own, which synthesis
+  // keeps, so a transient in one voter or write path can reach one copy only.
   assign value0 = copy0_q;
   assign value1 = ~copy1_q;
   assign value2 = copy2_q;
 
-  always_comb begin
-    vote0 = (value0 & value1) | (value0 & value2) | (value1 & value2);
-    vote1 = (value1 & value2) | (value1 & value0) | (value2 & value0);
-    vote2 = (value2 & value0) | (value2 & value1) | (value0 & value1);
+  plt_tmr_vote #(
+      .Width(Width)
+  ) u_vote0 (
+      .value_i ({value2, value1, value0}),
+      .load_i  (load_i),
+      .data_i  (data_i[0]),
 `ifndef SYNTHESIS
-    vote0 = vote0 ^ voter_glitch[0];
-    vote1 = vote1 ^ voter_glitch[1];
-    vote2 = vote2 ^ voter_glitch[2];
+      .glitch_i(voter_glitch[0]),
 `endif
-  end
+      .vote_o  (vote0),
+      .next_o  (reload0)
+  );
+
+  plt_tmr_vote #(
+      .Width(Width)
+  ) u_vote1 (
+      .value_i ({value2, value1, value0}),
+      .load_i  (load_i),
+      .data_i  (data_i[1]),
+`ifndef SYNTHESIS
+      .glitch_i(voter_glitch[1]),
+`endif
+      .vote_o  (vote1),
+      .next_o  (reload1)
+  );
+
+  plt_tmr_vote #(
+      .Width(Width)
+  ) u_vote2 (
+      .value_i ({value2, value1, value0}),
+      .load_i  (load_i),
+      .data_i  (data_i[2]),
+`ifndef SYNTHESIS
+      .glitch_i(voter_glitch[2]),
+`endif
+      .vote_o  (vote2),
+      .next_o  (reload2)
+  );
 
   assign q_o = vote0;
   assign vote_o = {vote2, vote1, vote0};
 
-  // RELOAD
-  // Each copy reloads from its own voter, and a write reaches it through its own data input, so
-  // a fault in one voter can reach one copy only.
   always_comb begin
-    next0 = load_i ? data_i[0] : vote0;
-    next1 = ~(load_i ? data_i[1] : vote1);
-    next2 = load_i ? data_i[2] : vote2;
+    next0 = reload0;
+    next1 = ~reload1;
+    next2 = reload2;
 `ifndef SYNTHESIS
     next0 = next0 ^ upset[0];
     next1 = next1 ^ upset[1];
