@@ -14,6 +14,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# HIERARCHY
+# The instances of each module below are synthesized once and kept as instances. The voters
+# keep the configuration copies apart, and the region units are the bulk of the cells.
+export SYNTH_CANONICALIZE_TCL = $(PLT_ROOT)/syn/hierarchy.tcl
+export PLT_KEEP_MODULES       = plt_tmr_vote plt_cap plt_buf plt_mask_bank plt_mask_sweep
+
 # RAM MACROS
 RAM_MACROS = fakeram7_256x32 fakeram_256x64 fakeram7_2048x39
 export ADDITIONAL_LEFS = $(foreach m,$(RAM_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
