@@ -230,8 +230,9 @@ gate-x: flow-home $(GATE_NETLIST)
 	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
 	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
 
-# The generated code of the flat netlist is compiled without optimization, because at -Os the
-# compiler takes hours on one region's buffer alone.
+# The generated code of the netlist is compiled without optimization, because at -Os the compiler
+# takes hours on one region's buffer alone. find_copies.py looks up the copy flops by module, since
+# the netlist keeps the voters and the region units as instances.
 $(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
                  rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)
