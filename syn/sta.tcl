@@ -1,6 +1,7 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 
 set design $::env(DESIGN_NAME)
+set stage $::env(PLT_STAGE)
 set failures {}
 
 proc fail {text} {
@@ -28,12 +29,12 @@ proc figure {text pattern what} {
   return [lindex $found 1]
 }
 
-proc metrics {name keys} {
+proc metrics {name args} {
   set json [read_report $::env(LOG_DIR)/$name]
-  return [lmap key $keys {figure $json "^\\s*\"$key\": (-?\[0-9.eE+-\]+),?$" $key}]
+  return [lmap key $args {figure $json "^\\s*\"$key\": (-?\[0-9.eE+-\]+),?$" $key}]
 }
 
-# The flow reports the worst slack over both corners only. OpenSTA answers in seconds.
+# The flow gives the worst slack over both corners only. OpenSTA answers in seconds.
 proc slack {corner min_max} {
   set ps [expr {[sta::worst_slack_scene $corner $min_max] * 1e12}]
   if {$ps < 0} {
@@ -46,22 +47,21 @@ proc slack {corner min_max} {
 # The D input of each copy must be driven, through buffers and inverters only, by a gate of the
 # voter instance of that copy, and the three paths must share no net. The width comes from the
 # elaborated design, so a bit that optimization removed counts as lost.
-# The net ahead of a buffer or inverter, or NULL at any other gate, and the name of the gate
 proc source_net {net} {
-  set drivers [lmap pin [$net getITerms] {expr {[$pin isOutputSignal] ? [$pin getInst] : [continue]}}]
-  if {[llength $drivers] != 1} {
+  set gates [lmap pin [$net getITerms] {expr {[$pin isOutputSignal] ? [$pin getInst] : [continue]}}]
+  if {[llength $gates] != 1} {
     return {NULL {}}
   }
-  set inputs [lmap pin [$drivers getITerms] {
+  set inputs [lmap pin [$gates getITerms] {
     expr {[$pin isInputSignal] && [$pin getNet] ne "NULL" ? [$pin getNet] : [continue]}}]
-  return [list [expr {[llength $inputs] == 1 ? $inputs : "NULL"}] [$drivers getName]]
+  return [list [expr {[llength $inputs] == 1 ? $inputs : "NULL"}] [$gates getName]]
 }
 
 proc check_triplication {prefix} {
   set rtlil [read_report $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
   set width [figure $rtlil {^  wire width (\d+) \\copy0_q$} "the width of copy0_q"]
-  set flops [dict create]
   set pattern "^${prefix}copy(\[012\])_q\\\\?\\\[(\\d+)\\\\?\\\]"
+  set flops [dict create]
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isSequential] && [regexp $pattern [$inst getName] -> copy bit]} {
       dict set flops $bit $copy $inst
@@ -91,10 +91,10 @@ proc check_triplication {prefix} {
   }
 }
 
-# STAGES
+# SYNTHESIZED NETLIST
 # Hold is left to the layout, which repairs it after the clock tree is built, and resets are
-# unbuffered before placement, so only setup to data pins is timed after synthesis.
-if {$::env(PLT_STAGE) eq "synth"} {
+# unbuffered before placement, so only setup to data pins is timed here.
+if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   sta::set_recovery_removal_checks_enabled 0
   set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
@@ -105,21 +105,24 @@ if {$::env(PLT_STAGE) eq "synth"} {
     [$inst getMaster] isBlock}] 1]]
   set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
     [slack BC max] - - -]
-} elseif {$::env(PLT_STAGE) eq "route"} {
+}
+
+# ROUTED LAYOUT
+if {$stage eq "route"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
-  set design_keys {count__stdcell count__class:tap_cell count__macros area__stdcell area__macros}
-  lassign [metrics 6_report.json [lmap key $design_keys {string cat finish__design__instance__ $key}]] \
-    stdcells taps macros stdcell_area macro_area
+  set figures [metrics 6_report.json finish__design__instance__count__stdcell \
+    finish__design__instance__count__class:tap_cell finish__design__instance__count__macros \
+    finish__design__instance__area__stdcell finish__design__instance__area__macros]
+  lassign $figures stdcells taps macros stdcell_area macro_area
   set row [list ? $macros ?]
-  if {"?" ni [list $stdcells $taps $macros $stdcell_area $macro_area]} {
+  if {"?" ni $figures} {
     set row [list [expr {int($stdcells - $taps)}] [expr {int($macros)}] \
       [expr {round($stdcell_area + $macro_area)}]]
   }
   lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
-
-  set flow [metrics 6_report.json {finish__timing__setup__ws finish__timing__hold__ws}]
+  set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
   foreach check {setup hold} worst $flow column {3 4} {
     set corners [expr {min([lindex $row $column], [lindex $row $column+2])}]
     if {$worst ne "?" && abs($corners - $worst) > 1} {
@@ -135,26 +138,25 @@ if {$::env(PLT_STAGE) eq "synth"} {
       incr unrouted
     }
   }
-  foreach {count what} [list $drc "router DRC violations" $unrouted "unrouted nets"] {
+  foreach count [list $drc $unrouted] what {"router DRC violations" "unrouted nets"} {
     if {$count ne "?" && $count > 0} {
       fail "$count $what"
     }
   }
   lappend row $drc $unrouted
-} else {
-  fail "unknown stage $::env(PLT_STAGE)"
-  set row [lrepeat 9 ?]
-}
-if {$design in {plt_top plt_ctl} && $::env(PLT_STAGE) in {synth route}} {
-  check_triplication [dict get {plt_top u_ctl.u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
 
 # RESULTS ROW
+if {$stage ni {synth route}} {
+  fail "unknown stage $stage"
+  set row [lrepeat 9 ?]
+} elseif {$design in {plt_top plt_ctl}} {
+  check_triplication [dict get {plt_top u_ctl.u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
+}
 set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
   "BC hold" DRC unrouted result]"
-puts "ROW [format $columns $design $::env(PLT_STAGE) {*}$row \
-  [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
+puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
 }
