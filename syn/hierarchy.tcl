@@ -1,7 +1,7 @@
 # SHARED MODULES
 # The slang frontend writes one module per instance. Instances whose bodies are equal apart from
-# names are mapped onto one module here, and the modules in PLT_KEEP_MODULES stay apart from
-# their parents, so each body is synthesized once and the voters of the configuration copies
+# names are mapped onto one module here. The modules in PLT_KEEP_MODULES then stay apart from
+# their parents, so each of their bodies is synthesized once and the three configuration voters
 # are never merged. The flow links the netlist flat, so the layout still holds every instance.
 
 # Bodies are compared with the private names numbered per module and without source locations.
