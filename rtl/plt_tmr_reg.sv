@@ -45,7 +45,7 @@ module plt_tmr_reg #(
 
   // VOTERS AND RELOAD
   // Each copy has its own voter and load multiplexer in an instance of its own, which synthesis
-  // keeps, so a transient in one voter or write path can reach one copy only.
+  // keeps, so a transient in one voter or multiplexer can reach one copy only.
   assign value0 = copy0_q;
   assign value1 = ~copy1_q;
   assign value2 = copy2_q;
