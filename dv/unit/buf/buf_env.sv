@@ -1328,6 +1328,10 @@ module buf_env
       ->sampled;
       @(negedge clk_i);
     end
+
+    // The time base stops with the stimulus, so no tick stays high while the other instance runs
+    tb.tick = 0;
+    tb.sync = 0;
   end
 
   // MAIN
