@@ -89,6 +89,7 @@ module plt_buf
 
   // APPEND DECISION
   logic [SlotIdxW-1:0] expire_slot;
+  logic [SlotIdxW-1:0] expire_next_q;  // slot that expires at the next tick
   logic [SlotIdxW-1:0] append_slot;
   logic [BinW-1:0] append_age;
   logic append_fresh;
@@ -143,7 +144,15 @@ module plt_buf
 
   assign expire_list = slot_q[expire_slot].list;
   assign expire_truncated = slot_q[expire_slot].truncated;
-  assign expire_late_o = tb_i.tick && slot_q[expire_slot].late;
+
+  // The late flag selects its slot from a local copy, because tb_i.bin fans out to every slot
+  // select and made this output the longest path of the unit. In a tick cycle the bin is always
+  // one past that of the cycle before. The copy has no reset, so it follows tb_i.bin through one.
+  always_ff @(posedge clk_i) begin
+    expire_next_q <= expire_slot + 1'b1;
+  end
+
+  assign expire_late_o = tb_i.tick && slot_q[expire_next_q].late;
 
   // Time-outs and open hold entries
   always_comb begin
@@ -566,6 +575,7 @@ module plt_buf
   `PLT_ASSERT(free_count_range, free_q.count <= CountW'(Depth))
   `PLT_ASSERT_KNOWN(status_known, status_o.valid)
   `PLT_ASSERT_KNOWN(expire_late_known, expire_late_o)
+  `PLT_ASSERT(expire_slot_ahead, tb_i.tick |-> expire_next_q == expire_slot)
   `PLT_COVER(hold_moved, move)
   `PLT_COVER(hold_table_full, tb_i.tick && hold_need_i && !expire_done && !move)
   `PLT_COVER(hold_saved_after_read, tb_i.tick && hold_need_i && expire_done)
