@@ -216,7 +216,7 @@ module plt_buf_walk
 
   assign head = request_q[0];
   assign head_valid = (count_q != '0);
-  assign head_last = head.last && !bin_claimed(walk_req_i.claim, head.bin);
+  assign head_last = head.last && !bin_claimed(walk_req_i.claim, head.bin, head.location.hold);
 
   assign slot_index_o = head.location.index[SlotIdxW-1:0];
   assign hold_index_o = head.location.index[HoldW-1:0];
@@ -376,7 +376,7 @@ module plt_buf_walk
       end
       tracked[e] = request_q[e];
       tracked[e].location = location;
-      if (bin_claimed(walk_req_i.claim, request_q[e].bin)) begin
+      if (bin_claimed(walk_req_i.claim, request_q[e].bin, request_q[e].location.hold)) begin
         tracked[e].last = 1'b0;
       end
     end

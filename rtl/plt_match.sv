@@ -599,7 +599,8 @@ module plt_match
     for (int k = 0; k < WindowMax; k++) begin
       logic [BinW-1:0] bin;
       bin = info_q[fetch_q].end_bin - BinW'(k);
-      last_fetch[k] = last_q[k] && !bin_claimed(claim_q, bin) && !bin_claimed(claim_past_q, bin);
+      last_fetch[k] = last_q[k] && !bin_claimed(claim_q, bin, !young[fetch_q][k])
+          && !bin_claimed(claim_past_q, bin, !young[fetch_q][k]);
     end
   end
 

@@ -73,6 +73,7 @@ module plt_match_fetch
     logic [WindowIdxW-1:0] issue_index;
     logic [BinW-1:0] issue_bin;
     logic [BinAgeW-1:0] issue_age;
+    logic issue_held;
     logic request_held;
     logic [WindowIdxW-1:0] end_index;
     logic drop;
@@ -93,6 +94,7 @@ module plt_match_fetch
     assign issue_bin = end_bin_i - BinW'(issue_index);
     assign issue_age = BinAgeW'(age_i) + BinAgeW'(issue_index) + BinAgeW'(tick_i);
     assign drop = lost_i[issue_index] || (issue_age >= BinAgeW'(ReadAgeLimit));
+    assign issue_held = (issue_age >= BinAgeW'(Horizon));
 
     // A prefetched request can wait in front of a busy walker for any time. It is withdrawn
     // once a sync or the read-age limit has overtaken it, and answered here like a dropped bin,
@@ -146,14 +148,14 @@ module plt_match_fetch
           request_q <= 1'b1;
           request_index_q <= issue_index;
           request_bin_q <= issue_bin;
-          request_last_q <= last_i[issue_index] && !bin_claimed(claim_i, issue_bin);
+          request_last_q <= last_i[issue_index] && !bin_claimed(claim_i, issue_bin, issue_held);
           request_age_q <= issue_age;
           request_lost_q <= 1'b0;
         end else begin
           if (request_taken || stale_push) begin
             request_q <= 1'b0;
           end
-          if (bin_claimed(claim_i, request_bin_q)) begin
+          if (bin_claimed(claim_i, request_bin_q, request_held)) begin
             request_last_q <= 1'b0;
           end
           if (tick_i && (request_age_q != '1)) begin
@@ -172,7 +174,7 @@ module plt_match_fetch
     assign walk_req_o[r] = '{
             bin: request_bin_q,
             held: request_held,
-            last: request_last_q && !bin_claimed(claim_i, request_bin_q),
+            last: request_last_q && !bin_claimed(claim_i, request_bin_q, request_held),
             claim: claim_i
         };
     assign delivered_o[r] = delivered_q;

@@ -141,8 +141,7 @@ package plt_pkg;
 
   // BUFFER WALKER
   // The window of an event allocated one cycle earlier. Its bins are younger than the horizon,
-  // so it is meant for requests and delivery tags of live bins. A held bin one label wrap older
-  // matches as well, which only keeps its hold entry until the time-out.
+  // so it is meant for requests and delivery tags of live bins.
   typedef struct packed {
     logic valid;
     logic [BinW-1:0] end_bin;
@@ -156,10 +155,13 @@ package plt_pkg;
     bin_claim_t claim;  // sideband, valid with or without a request
   } walk_request_t;
 
-  function automatic logic bin_claimed(bin_claim_t claim, logic [BinW-1:0] bin);
+  // A held bin one label wrap older carries the label of a claimed bin, so the caller says
+  // whether the bin is held. Any age test from the horizon to 256 bins will do for that flag,
+  // because a claimed bin is never more than 108 bins old.
+  function automatic logic bin_claimed(bin_claim_t claim, logic [BinW-1:0] bin, logic held);
     logic [BinW-1:0] distance;
     distance = claim.end_bin - bin;
-    return claim.valid && (distance < BinW'(claim.window));
+    return claim.valid && !held && (distance < BinW'(claim.window));
   endfunction
 
   typedef enum logic [1:0] {

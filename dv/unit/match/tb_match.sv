@@ -994,10 +994,11 @@ module tb_match;
       end
     end
 
-    // Claims clear the last-reader flag of queued walks, as the walker does
+    // Claims clear the last-reader flag of queued walks of live bins, as the walker does
     for (int r = 0; r < NumRegions; r++) begin
       foreach (walks[r][w]) begin
-        if (bin_claimed(walk_req[r].claim, BinW'(walks[r][w].label))) begin
+        if (bin_claimed(walk_req[r].claim, BinW'(walks[r][w].label), walks[r][w].source >= 0))
+        begin
           walks[r][w].last = 1'b0;
         end
       end
