@@ -11,6 +11,7 @@ module tb_extract;
   localparam int unsigned DrainBins = 700;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Seed = 23;
+  localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;  // no read starts at this age
 
   typedef struct {
     int abs_bin;
@@ -84,11 +85,14 @@ module tb_extract;
   int hits_checked = 0;
   int flagged_bins = 0;
   int row_next[NumRegions];
+  int fetch_end[$];  // bin in which the read of each event ended
+  int timeouts = 0;
 
   // Paths the directed cases must reach
   int wrap_reads = 0;  // held requests whose label names a live bin
   int tick_takes = 0;  // requests taken in the tick into their label wrap
   int withdrawals = 0;  // stale requests taken back unread
+  int held_claims = 0;  // claims on the label of a held request
   logic [NumRegions-1:0] request_waiting = '0;
 
   // DUT
@@ -140,6 +144,15 @@ module tb_extract;
         .walk_beat_o     (walk_beat[r]),
         .walk_ready_i    (walk_ready[r])
     );
+  end
+
+  // HOLD PROBES
+  logic [NumRegions-1:0][HoldDepth-1:0] hold_timeout;
+  logic [NumRegions-1:0][HoldDepth-1:0][BinW-1:0] hold_label;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_probe
+    assign hold_timeout[r] = g_buf[r].u_buf.timeout;
+    assign hold_label[r]   = g_buf[r].u_buf.hold_bin;
   end
 
   task automatic fail(string message);
@@ -281,6 +294,21 @@ module tb_extract;
         withdrawals++;
       end
       request_waiting[r] = walk_req_valid[r] && !walk_req_ready[r];
+      if (walk_req_valid[r] && walk_req[r].held && walk_req[r].claim.valid
+          && (BinW'(walk_req[r].claim.end_bin - walk_req[r].bin)
+              < BinW'(walk_req[r].claim.window))) begin
+        held_claims++;
+      end
+
+      for (int h = 0; h < HoldDepth; h++) begin
+        if (hold_timeout[r][h]) begin
+          check_timeout(r, hold_label[r][h]);
+        end
+      end
+    end
+
+    if (u_match.fetch_done) begin
+      fetch_end.push_back(abs_bin);
     end
 
     if (body_valid && body_ready) begin
@@ -323,6 +351,29 @@ module tb_extract;
       WordHit: open_frame.hits.push_back(word.data);
       default: fail($sformatf("unexpected body word %08h", word.data));
     endcase
+  endtask
+
+  // HOLD TIME-OUTS
+  // A held bin is released by its last reader. It may only time out while an event still needs
+  // it, or once a read of it could no longer start, which leaves no reader to release it.
+  task automatic check_timeout(int region, logic [BinW-1:0] label);
+    int bin = abs_bin - int'(HoldAgeLimit);
+    bit needed = 1'b0;
+    timeouts++;
+    if (label != BinW'(bin)) begin
+      fail($sformatf("region %0d hold of label %0d timed out at the age of bin %0d", region, label,
+                     bin));
+    end
+    foreach (events[e]) begin
+      if ((bin <= events[e].abs_end) && (bin > events[e].abs_end - events[e].window)
+          && ((e >= fetch_end.size()) || (fetch_end[e] >= bin + int'(ReadAgeLimit) - 1))) begin
+        needed = 1'b1;
+      end
+    end
+    if (!needed) begin
+      fail($sformatf("region %0d hold of bin %0d timed out after every event had read it", region,
+                     bin));
+    end
   endtask
 
   // FRAME CHECK
@@ -620,6 +671,35 @@ module tb_extract;
     wait_sealed();
   endtask
 
+  // A new event whose labels match bins that an older event still reads from the hold table
+  // leaves the last-reader flags of those reads alone, so the entries are released and do not
+  // wait for the time-out.
+  task automatic claim_over_held();
+    int first;
+    first = abs_bin + 1;
+    wait_bins(8);
+    for (int r = 1; r < NumRegions; r++) begin
+      put_hits(r, first, 20, 0);
+      put_hits(r, first + 1, 20, 32);
+      for (int k = 2; k < 8; k++) begin
+        put_hits(r, first + k, 5, 32 * k);
+      end
+    end
+    fill_region0(first);
+    wait_until_bin(first + 107);
+    repeat (2) @(posedge clk);
+    body_stalled = 1'b1;
+    send_accept(100, 8, 1'b1);
+
+    // The second window ends one label wrap after the first, bins first + 256 to first + 263
+    wait_until_bin(first + 263 + LatencyMin);
+    send_accept(LatencyMin, 8, 1'b1);
+    wait_bins(4);
+    body_stalled = 1'b0;
+    wait_sealed();
+    wait_until_bin(first + 7 + HoldAgeLimit + 1);
+  endtask
+
   // Rows count up per region, so no two hits of one bin share a word
   task automatic random_hits(int region, int bin, int count);
     put_hits(region, bin, count, row_next[region]);
@@ -715,6 +795,8 @@ module tb_extract;
     end
     $display("stale request beside the hold entry of a younger bin");
     stale_alias(293);
+    $display("claim on the labels of held bins still being read");
+    claim_over_held();
     $display("random phase");
     random_phase();
 
@@ -722,7 +804,8 @@ module tb_extract;
              frames_checked, hits_checked, flagged_bins, wrap_reads);
     $display("stale requests withdrawn %0d, taken in the tick of their label wrap %0d",
              withdrawals, tick_takes);
-    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0)) begin
+    $display("claims on held labels %0d, hold time-outs %0d", held_claims, timeouts);
+    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0) || (held_claims == 0)) begin
       fail("a directed case did not reach its path");
     end
     if (errors != 0) begin
