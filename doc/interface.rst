@@ -198,10 +198,13 @@ Flag                Set for a window bin when
 ==================  ==================================================================================
 truncated           a hit of that bin was dropped because its region buffer was full; or the bin was
                     not live at the accept; or it left the horizon before it was read and could not be
-                    held; or a sync came before it was read. A skipped frame has all W bits set.
+                    held; or a sync came before it was read.
 late                a hit of that bin was dropped as late while the bin was within the horizon; or a sync
                     came while the bin was within the horizon and the frame was not yet sealed.
 ==================  ==================================================================================
+
+A skipped frame has all W truncated bits set and its late mask is zero, whatever hits and syncs its window
+saw. It carries no hits, so a late bit would tell the receiver nothing more.
 
 Every hit that reaches the chip within the late limit and is not masked appears in every frame whose window
 holds its bin, unless that bin is flagged.
@@ -348,7 +351,8 @@ Accept and a window bin leaving the horizon in one cycle   The bin is held, as a
 Two accepts with overlapping windows                       Each frame holds every hit of its window.
 Sync while events are pending                              Every unread window bin is flagged truncated, and
                                                            every window bin still within the horizon is
-                                                           flagged late. The frames still leave in order.
+                                                           flagged late, except in skipped frames. The
+                                                           frames still leave in order.
 =========================================================  =================================================
 
 Reset and sync
