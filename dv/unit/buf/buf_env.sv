@@ -1030,6 +1030,7 @@ module buf_env
     logic [BinW-1:0] freed;
     logic [BinW-1:0] lagged[3];
     logic [BinW-1:0] released;
+    logic [BinW-1:0] aliased;
     logic [BinW-1:0] head_bin;
     walk_record w;
     walk_record previous;
@@ -1151,6 +1152,8 @@ module buf_env
       idle(14 * BinCycles);
     end
     fill_bin(2, released);
+    idle(6 * BinCycles);
+    fill_bin(8, aliased);
 
     // A queued request follows its bin into a hold entry
     wait_age(moving, Slots - 5);
@@ -1254,6 +1257,31 @@ module buf_env
     script_ready = 1;
     drain();
     expect_stream(script_done[0], WalkComplete, 2, "last reader of a held bin");
+
+    // A claim on the label of a held bin, as a window one label wrap younger makes, arrives while
+    // the last reader waits on the stalled output. The reader must still release the entry.
+    wait_expiry(aliased, 0);
+    tick_with_need();
+    if (hold_lookup(aliased) < 0) fail("bin for the claim case was not held");
+    idle(4);
+    script_ready = 0;
+    releases_before = releases_seen;
+    script.push_back('{bin: aliased, held: 1'b1, last: 1'b1, claim: '0});
+    idle(12);
+    w = find_walk(aliased);
+    if ((w == null) || (w.received.size() != 0) || (hold_lookup(aliased) < 0)) begin
+      fail("last reader of the claim case is not waiting on its hold entry");
+    end
+    walk_req.claim = '{valid: 1'b1, end_bin: aliased + 1'b1, window: WindowW'(2)};
+    step_script();
+    walk_req.claim = '0;
+    script_done.delete();
+    script_ready = 1;
+    drain();
+    expect_stream(script_done[0], WalkComplete, 8, "last reader of a held bin after a claim");
+    if ((hold_lookup(aliased) >= 0) || (releases_seen != releases_before + 1)) begin
+      fail("claim on a held label kept the hold entry from its release");
+    end
 
     // A queued request loses a held bin that times out
     hold_index = hold_lookup(moving);
