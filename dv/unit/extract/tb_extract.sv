@@ -93,6 +93,7 @@ module tb_extract;
   int tick_takes = 0;  // requests taken in the tick into their label wrap
   int withdrawals = 0;  // stale requests taken back unread
   int held_claims = 0;  // claims on the label of a held request
+  int held_loads = 0;  // held requests loaded one cycle after a claim on their label
   logic [NumRegions-1:0] request_waiting = '0;
 
   // DUT
@@ -149,10 +150,16 @@ module tb_extract;
   // HOLD PROBES
   logic [NumRegions-1:0][HoldDepth-1:0] hold_timeout;
   logic [NumRegions-1:0][HoldDepth-1:0][BinW-1:0] hold_label;
+  logic [NumRegions-1:0] held_load;
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_probe
+    logic [BinW-1:0] distance;
     assign hold_timeout[r] = g_buf[r].u_buf.timeout;
-    assign hold_label[r]   = g_buf[r].u_buf.hold_bin;
+    assign hold_label[r] = g_buf[r].u_buf.hold_bin;
+    assign distance = u_match.claim_past_q.end_bin - u_match.u_fetch.g_region[r].issue_bin;
+    assign held_load[r] = u_match.u_fetch.g_region[r].load && u_match.claim_past_q.valid
+        && (u_match.u_fetch.g_region[r].issue_age >= Horizon)
+        && (distance < BinW'(u_match.claim_past_q.window));
   end
 
   task automatic fail(string message);
@@ -310,6 +317,7 @@ module tb_extract;
     if (u_match.fetch_done) begin
       fetch_end.push_back(abs_bin);
     end
+    held_loads += $countones(held_load);
 
     if (body_valid && body_ready) begin
       body_word(body);
@@ -673,26 +681,28 @@ module tb_extract;
 
   // A new event whose labels match bins that an older event still reads from the hold table
   // leaves the last-reader flags of those reads alone, so the entries are released and do not
-  // wait for the time-out.
-  task automatic claim_over_held();
+  // wait for the time-out. With the stall ended early, the older event loads requests while the
+  // claim passes, and the offset moves the claim through the load bursts of the regions.
+  task automatic claim_over_held(bit early, int offset_cycles);
     int first;
     first = abs_bin + 1;
     wait_bins(8);
-    for (int r = 1; r < NumRegions; r++) begin
+    for (int r = 0; r < NumRegions; r++) begin
       put_hits(r, first, 20, 0);
-      put_hits(r, first + 1, 20, 32);
-      for (int k = 2; k < 8; k++) begin
-        put_hits(r, first + k, 5, 32 * k);
-      end
     end
-    fill_region0(first);
+    wait_hits_sent();
     wait_until_bin(first + 107);
     repeat (2) @(posedge clk);
     body_stalled = 1'b1;
     send_accept(100, 8, 1'b1);
 
     // The second window ends one label wrap after the first, bins first + 256 to first + 263
+    if (early) begin
+      wait_until_bin(first + 260 + LatencyMin);
+      body_stalled = 1'b0;
+    end
     wait_until_bin(first + 263 + LatencyMin);
+    repeat (offset_cycles) @(posedge clk);
     send_accept(LatencyMin, 8, 1'b1);
     wait_bins(4);
     body_stalled = 1'b0;
@@ -796,7 +806,10 @@ module tb_extract;
     $display("stale request beside the hold entry of a younger bin");
     stale_alias(293);
     $display("claim on the labels of held bins still being read");
-    claim_over_held();
+    claim_over_held(1'b0, 0);
+    for (int offset = 0; offset <= 8; offset += 2) begin
+      claim_over_held(1'b1, offset);
+    end
     $display("random phase");
     random_phase();
 
@@ -804,8 +817,10 @@ module tb_extract;
              frames_checked, hits_checked, flagged_bins, wrap_reads);
     $display("stale requests withdrawn %0d, taken in the tick of their label wrap %0d",
              withdrawals, tick_takes);
-    $display("claims on held labels %0d, hold time-outs %0d", held_claims, timeouts);
-    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0) || (held_claims == 0)) begin
+    $display("claims on held labels %0d, held loads behind such a claim %0d, hold time-outs %0d",
+             held_claims, held_loads, timeouts);
+    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0) || (held_claims == 0)
+        || (held_loads == 0)) begin
       fail("a directed case did not reach its path");
     end
     if (errors != 0) begin
