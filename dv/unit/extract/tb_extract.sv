@@ -696,7 +696,8 @@ module tb_extract;
     body_stalled = 1'b1;
     send_accept(100, 8, 1'b1);
 
-    // The second window ends one label wrap after the first, bins first + 256 to first + 263
+    // The second window ends one label wrap after the first at bin first + 263, or one bin
+    // later when the offset passes a tick
     if (early) begin
       wait_until_bin(first + 260 + LatencyMin);
       body_stalled = 1'b0;
