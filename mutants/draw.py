@@ -133,7 +133,7 @@ def read_rows(path):
 
 def write_rows(path, rows, fields):
     with path.open("w", newline="") as handle:
-        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\r\n")
+        writer = csv.DictWriter(handle, fieldnames=fields, lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
 
@@ -200,7 +200,7 @@ def main():
         sys.exit("mutants/table.csv exists; the draw is done once, later draws only add rows")
     chosen = draw(root, {"control": TOTAL // 2, "data": TOTAL // 2}, SEED, set())
     with table.open("w", newline="") as handle:
-        writer = csv.writer(handle)
+        writer = csv.writer(handle, lineterminator="\n")
         writer.writerow(["id", "file", "line", "class", "old", "new", "test"])
         for index, row in enumerate(chosen, start=1):
             writer.writerow([f"M{index:02d}"] + row)

@@ -11,6 +11,7 @@ module tb_extract;
   localparam int unsigned DrainBins = 700;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Seed = 23;
+  localparam int unsigned ReadAgeLimit = HoldAgeLimit - 2;  // no read starts at this age
 
   typedef struct {
     int abs_bin;
@@ -84,11 +85,15 @@ module tb_extract;
   int hits_checked = 0;
   int flagged_bins = 0;
   int row_next[NumRegions];
+  int fetch_end[$];  // bin in which the read of each event ended
+  int timeouts = 0;
 
   // Paths the directed cases must reach
   int wrap_reads = 0;  // held requests whose label names a live bin
   int tick_takes = 0;  // requests taken in the tick into their label wrap
   int withdrawals = 0;  // stale requests taken back unread
+  int held_claims = 0;  // claims on the label of a held request
+  int held_loads = 0;  // held requests loaded one cycle after a claim on their label
   logic [NumRegions-1:0] request_waiting = '0;
 
   // DUT
@@ -140,6 +145,21 @@ module tb_extract;
         .walk_beat_o     (walk_beat[r]),
         .walk_ready_i    (walk_ready[r])
     );
+  end
+
+  // HOLD PROBES
+  logic [NumRegions-1:0][HoldDepth-1:0] hold_timeout;
+  logic [NumRegions-1:0][HoldDepth-1:0][BinW-1:0] hold_label;
+  logic [NumRegions-1:0] held_load;
+
+  for (genvar r = 0; r < NumRegions; r++) begin : g_probe
+    logic [BinW-1:0] distance;
+    assign hold_timeout[r] = g_buf[r].u_buf.timeout;
+    assign hold_label[r] = g_buf[r].u_buf.hold_bin;
+    assign distance = u_match.claim_past_q.end_bin - u_match.u_fetch.g_region[r].issue_bin;
+    assign held_load[r] = u_match.u_fetch.g_region[r].load && u_match.claim_past_q.valid
+        && (u_match.u_fetch.g_region[r].issue_age >= Horizon)
+        && (distance < BinW'(u_match.claim_past_q.window));
   end
 
   task automatic fail(string message);
@@ -281,7 +301,23 @@ module tb_extract;
         withdrawals++;
       end
       request_waiting[r] = walk_req_valid[r] && !walk_req_ready[r];
+      if (walk_req_valid[r] && walk_req[r].held && walk_req[r].claim.valid
+          && (BinW'(walk_req[r].claim.end_bin - walk_req[r].bin)
+              < BinW'(walk_req[r].claim.window))) begin
+        held_claims++;
+      end
+
+      for (int h = 0; h < HoldDepth; h++) begin
+        if (hold_timeout[r][h]) begin
+          check_timeout(r, hold_label[r][h]);
+        end
+      end
     end
+
+    if (u_match.fetch_done) begin
+      fetch_end.push_back(abs_bin);
+    end
+    held_loads += $countones(held_load);
 
     if (body_valid && body_ready) begin
       body_word(body);
@@ -323,6 +359,29 @@ module tb_extract;
       WordHit: open_frame.hits.push_back(word.data);
       default: fail($sformatf("unexpected body word %08h", word.data));
     endcase
+  endtask
+
+  // HOLD TIME-OUTS
+  // A held bin is released by its last reader. It may only time out while an event still needs
+  // it, or once a read of it could no longer start, which leaves no reader to release it.
+  task automatic check_timeout(int region, logic [BinW-1:0] label);
+    int bin = abs_bin - int'(HoldAgeLimit);
+    bit needed = 1'b0;
+    timeouts++;
+    if (label != BinW'(bin)) begin
+      fail($sformatf("region %0d hold of label %0d timed out at the age of bin %0d", region, label,
+                     bin));
+    end
+    foreach (events[e]) begin
+      if ((bin <= events[e].abs_end) && (bin > events[e].abs_end - events[e].window)
+          && ((e >= fetch_end.size()) || (fetch_end[e] >= bin + int'(ReadAgeLimit) - 1))) begin
+        needed = 1'b1;
+      end
+    end
+    if (!needed) begin
+      fail($sformatf("region %0d hold of bin %0d timed out after every event had read it", region,
+                     bin));
+    end
   endtask
 
   // FRAME CHECK
@@ -620,6 +679,38 @@ module tb_extract;
     wait_sealed();
   endtask
 
+  // A new event whose labels match bins that an older event still reads from the hold table
+  // leaves the last-reader flags of those reads alone, so the entries are released and do not
+  // wait for the time-out. With the stall ended early, the older event loads requests while the
+  // claim passes, and the offset moves the claim through the load bursts of the regions.
+  task automatic claim_over_held(bit early, int offset_cycles);
+    int first;
+    first = abs_bin + 1;
+    wait_bins(8);
+    for (int r = 0; r < NumRegions; r++) begin
+      put_hits(r, first, 20, 0);
+    end
+    wait_hits_sent();
+    wait_until_bin(first + 107);
+    repeat (2) @(posedge clk);
+    body_stalled = 1'b1;
+    send_accept(100, 8, 1'b1);
+
+    // The second window ends one label wrap after the first at bin first + 263, or one bin
+    // later when the offset passes a tick
+    if (early) begin
+      wait_until_bin(first + 260 + LatencyMin);
+      body_stalled = 1'b0;
+    end
+    wait_until_bin(first + 263 + LatencyMin);
+    repeat (offset_cycles) @(posedge clk);
+    send_accept(LatencyMin, 8, 1'b1);
+    wait_bins(4);
+    body_stalled = 1'b0;
+    wait_sealed();
+    wait_until_bin(first + 7 + HoldAgeLimit + 1);
+  endtask
+
   // Rows count up per region, so no two hits of one bin share a word
   task automatic random_hits(int region, int bin, int count);
     put_hits(region, bin, count, row_next[region]);
@@ -715,6 +806,11 @@ module tb_extract;
     end
     $display("stale request beside the hold entry of a younger bin");
     stale_alias(293);
+    $display("claim on the labels of held bins still being read");
+    claim_over_held(1'b0, 0);
+    for (int offset = 0; offset <= 8; offset += 2) begin
+      claim_over_held(1'b1, offset);
+    end
     $display("random phase");
     random_phase();
 
@@ -722,7 +818,10 @@ module tb_extract;
              frames_checked, hits_checked, flagged_bins, wrap_reads);
     $display("stale requests withdrawn %0d, taken in the tick of their label wrap %0d",
              withdrawals, tick_takes);
-    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0)) begin
+    $display("claims on held labels %0d, held loads behind such a claim %0d, hold time-outs %0d",
+             held_claims, held_loads, timeouts);
+    if ((wrap_reads == 0) || (withdrawals == 0) || (tick_takes == 0) || (held_claims == 0)
+        || (held_loads == 0)) begin
       fail("a directed case did not reach its path");
     end
     if (errors != 0) begin
