@@ -8,10 +8,14 @@ module tb_top;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
 
   // The default time unit is 1 ps, so this is the 2.5 ns clock.
   always #1250 clk = ~clk;
+
+  // Reset falls at 1 ps so that every asynchronous reset sees an edge before the first clock edge,
+  // whatever the random initial state of the flops.
+  initial #1 rst_n = 1'b0;
 
   // CHIP PORTS
   logic      [NumRegions-1:0]             hit_valid;
