@@ -837,7 +837,7 @@ package tb_top_pkg;
         base_high  = abs_bin;
         quarantine = (late_limit > DeliveryLimit) ? late_limit : DeliveryLimit;
       end
-      if (now - last_accept_cycle < 8)
+      if (now - last_accept_cycle < 8 && !order_open)
         fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
       bounds_dirty = 1'b1;
     endfunction
@@ -1103,10 +1103,10 @@ package tb_top_pkg;
       else e.queued = QueueUnknown;
       foreach (pending[i]) if (pending[i].queued != Queued) skip_high++;
       e.unknown_allowed = skip_high >= SkipRecords;
-      if (now - config_cycle < ConfigSettle)
+      if (now - config_cycle < ConfigSettle && !order_open)
         fail("stimulus", now,
              "an accept within a few cycles of a register write has no defined window");
-      if (now - last_sync_cycle < 8)
+      if (now - last_sync_cycle < 8 && !order_open)
         fail("stimulus", now, "an accept within 8 cycles of a sync has no defined order");
       pending.push_back(e);
       accepts++;
@@ -1550,8 +1550,8 @@ package tb_top_pkg;
       if (position == ThrottleMargin) begin
         for (int c = 0; c < NumCols; c++) begin
           if (throttle_counting) begin
-            throttled_sure[c]  = edges_inner[c] > throttle_count;
-            throttled_maybe[c] = edges_inner[c] + edges_begin[c] + edges_zone[c] > throttle_count;
+            throttled_sure[c]  = over_count(edges_inner[c], 1'b1);
+            throttled_maybe[c] = over_count(edges_inner[c] + edges_begin[c] + edges_zone[c], 1'b0);
           end else begin
             throttled_sure[c]  = 1'b0;
             throttled_maybe[c] = edges_since_enable[c];
@@ -1561,6 +1561,7 @@ package tb_top_pkg;
           edges_zone[c]  = 0;
         end
         throttle_counting = 1'b1;
+        retire_count_before();
       end
 
       for (int c = 0; c < NumCols; c++)
@@ -1576,9 +1577,9 @@ package tb_top_pkg;
         throttled_maybe_now = edges_since_enable;
       end else if (in_zone) begin
         for (int c = 0; c < NumCols; c++) begin
-          throttled_sure_now[c] = throttled_sure[c] && edges_inner[c] > throttle_count;
+          throttled_sure_now[c] = throttled_sure[c] && over_count(edges_inner[c], 1'b1);
           throttled_maybe_now[c] = throttled_maybe[c] ||
-              edges_inner[c] + edges_begin[c] + edges_zone[c] > throttle_count;
+              over_count(edges_inner[c] + edges_begin[c] + edges_zone[c], 1'b0);
         end
       end
     endfunction
@@ -1617,6 +1618,44 @@ package tb_top_pkg;
         or_delay_ok = '1;
       end
       if (excluded_only && !s.fast_or) or_excluded_cycles++;
+    endfunction
+
+    // SETTINGS CHANGED IN FLIGHT
+    // A test that places accepts in the free band around a sync or a trigger write sets order_open and
+    // judges the order of those accepts itself.
+    bit order_open;
+    int throttle_count_before = -1;  // the old count while a decision may still use it
+    longint throttle_count_cycle;
+
+    function void change_throttle_count(int count);
+      throttle_count_before = throttle_count;
+      throttle_count_cycle = now;
+      throttle_count = count;
+    endfunction
+
+    // The decision that ends the interval of a count write may use either count. Sure takes the higher,
+    // maybe the lower.
+    function bit over_count(int edges, bit sure);
+      int limit = throttle_count;
+      if (throttle_count_before >= 0 &&
+          (sure ? throttle_count_before > limit : throttle_count_before < limit))
+        limit = throttle_count_before;
+      return edges > limit;
+    endfunction
+
+    // Called at a decision, ThrottleMargin cycles after its boundary.
+    function void retire_count_before();
+      if (throttle_count_before >= 0 && throttle_count_cycle < now - 2 * ThrottleMargin)
+        throttle_count_before = -1;
+    endfunction
+
+    // The phase is found again by the test after an interval write. Until then every column may be
+    // throttled, and the first decision after the new phase is open.
+    function void change_throttle_interval(int interval);
+      throttle_interval = interval;
+      throttle_phase_known = 1'b0;
+      throttle_counting = 1'b0;
+      edges_since_enable = '1;
     endfunction
 
     // SUMMARY
