@@ -1349,9 +1349,12 @@ module tb_top;
   bit trigger_found;
   bit control_done = 1'b0;
   bit control_found;
+  bit gaps_done = 1'b0;
+  bit gaps_found;
 
   `include "tests_trigger.svh"
   `include "tests_control.svh"
+  `include "tests_gaps.svh"
 
   initial begin
     wait (further_start);
@@ -1363,6 +1366,12 @@ module tb_top;
     wait (further_start);
     run_control_test(test_name, test_length, control_found);
     control_done = 1'b1;
+  end
+
+  initial begin
+    wait (further_start);
+    run_gaps_test(test_name, test_length, gaps_found);
+    gaps_done = 1'b1;
   end
 
   // MAIN
@@ -1413,8 +1422,8 @@ module tb_top;
       default: begin
         test_length = length;
         further_start = 1'b1;
-        wait (trigger_done && control_done);
-        if (!trigger_found && !control_found) $fatal(1, "unknown test %s", test_name);
+        wait (trigger_done && control_done && gaps_done);
+        if (!trigger_found && !control_found && !gaps_found) $fatal(1, "unknown test %s", test_name);
       end
     endcase
 
