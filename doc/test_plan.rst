@@ -95,6 +95,29 @@ exceeds the programmed limit. Edges within 6 cycles of a boundary may belong to 
 column whose decision depends on them is left open until the next decision, and every column that can
 change is open within those 6 cycles.
 
+After a write of the throttle count, the decision that ends the interval of the write may use the old or the
+new count, and every later decision uses the new one. After a write of the interval, the interval in progress
+ends no later than its old end or one new interval after the write, whichever is later, and all later
+intervals have the new length. The test finds that boundary with a probe column that gets one edge more than
+the count just before the write, so it must be throttled at that boundary and freed one new interval
+later, to within the spacing of the reads. Until then the model leaves every column open.
+
+In master mode with noise on the layer lines, the testbench finds every coincidence from the sampled
+``layer_or_i`` with the enable mask, stretch and layer count in force, and decides its outcome. Three cases
+are open: a coincidence exactly D cycles after the previous taken one, and one within 8 cycles of a change of
+``busy_o`` or of ``ext_busy_i``. An open case splits the prediction in two, and each ``accept_o`` edge, or a
+missing one, removes the predictions that disagree. At least one prediction must survive, and ``CNT_VETO``
+must equal its vetoes.
+
+An accept sampled within 4 cycles of a sync, or of the access phase of a ``TRIGGER`` write, may be ordered
+either way. Outside that band the order follows the cycles. For an accept in the band the testbench keeps both
+outcomes and takes the one that the frame's event number (sync) or E and W (write) shows. L and W of one write
+are taken in one cycle, so they must come from the same side. Ordered before the sync, the frame's window bins
+may be truncated and must be late where the model requires it. Ordered after it, every window bin must be
+truncated. An accept sampled after bin 0 appeared but ordered before the sync has E in the new time base, for
+which the specification defines no horizon, so its late flags are left open. The events after the sync are
+renumbered to follow the chosen order.
+
 Target 1 is measured over every transferred hit whose bin lies in a window. The fraction that appears in
 frames must be at least 99.9%, and every missing hit must lie in a flagged bin. A target-1 run is only valid
 if no hit took longer than 1 us to leave the matrix, so the test also checks that.
@@ -194,6 +217,16 @@ Test                     Stimulus                                               
                          late behind fresh hits
 ``census_top``           target-1 traffic, 1 % noisy pixels at 100 kHz, narrow       C2, target 3 under
                          clusters on the watched column inside and outside windows   traffic
+``throttle_change``      throttle at 800 cycles and 8 edges with a hot column, warm  throttle settings in
+                         columns and light hits and accepts, then the count changed  flight
+                         to 12, 5 and 9 and the interval to 1300, 500 and 700
+``layer_noise``          master mode, L = 40, W = 4, random pulses on all 16 layer   coincidence and
+                         lines and particles over one to four layers, four settings  vetoes under noise,
+                         of stretch, layer count, dead time and layer enable, and    CNT_VETO
+                         ``ext_busy_i`` raised once for each
+``accept_order``         accepts 8 cycles before to 8 cycles after a sync, then 16   order left free
+                         cycles before to 16 cycles after a write of L and W, each
+                         offset once with L and W raised and once with them lowered
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -277,15 +310,17 @@ Limits of the testbench
   older events may be waiting for their seal. Either frame type is then accepted.
 - ``busy_o`` is only required high from the queue count. The derandomizer side is checked by ``derand_full``
   seeing busy rise.
-- Accepts and syncs are kept at least 8 cycles apart, and register writes at least 16 cycles from an accept,
-  so the cases in which the specification leaves the order free are not run.
-- Master mode is run only with clean coincidences on quiet layer lines.
-- A coincidence exactly D cycles after the previous taken one is not run, because the specification does
-  not say whether the dead time ends before or after that cycle. Dead-time coincidences are one cycle inside
-  or outside.
-- The throttle is enabled once per test and its interval is never changed afterwards. The interval phase is
-  taken from the first ``THROTTLED`` change and every boundary is open for 6 cycles either side, so an
-  interval one cycle longer than programmed is only seen after about six intervals.
+- Only ``accept_order`` places accepts within 8 cycles of a sync or 16 cycles of a register write. It
+  writes L and W but keeps the late limit, whose order against an accept shows only in hits that arrive
+  between the two possible closes.
+- Apart from ``layer_noise``, master mode is run with clean coincidences on quiet layer lines.
+- The specification does not say whether the dead time ends before or after the cycle D cycles after a
+  taken coincidence. The directed tests place coincidences one cycle inside or outside, and
+  ``layer_noise`` accepts either outcome at exactly D.
+- Outside ``throttle_change`` the throttle is enabled once per test and its settings are never changed
+  afterwards. The interval phase is taken from a ``THROTTLED`` change and every boundary is open for 6
+  cycles either side, so an interval one cycle longer than programmed is only seen after about six
+  intervals. After an interval write the model is open until the probe column has found the new phase.
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
 - Directed hits bypass the row-priority order of the matrix.
