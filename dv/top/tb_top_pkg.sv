@@ -1627,10 +1627,10 @@ package tb_top_pkg;
     int throttle_count_before = -1;  // the old count while a decision may still use it
     longint throttle_count_cycle;
 
-    function void change_throttle_count(int count);
-      throttle_count_before = throttle_count;
+    // Called in the access cycle of a count write, after the new count was taken.
+    function void keep_throttle_count(int count);
+      throttle_count_before = count;
       throttle_count_cycle = now;
-      throttle_count = count;
     endfunction
 
     // The decision that ends the interval of a count write may use either count. Sure takes the higher,

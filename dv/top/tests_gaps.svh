@@ -34,10 +34,9 @@
   endfunction
 
   task automatic write_throttle(int interval, int count);
-    throttle_reg_t value = '0;
-    value.interval = 16'(interval);
-    value.count = 8'(count);
-    apb_write(ThrottleAddr, value);
+    chip_config.throttle_interval = interval;
+    chip_config.throttle_count = count;
+    config_write(ThrottleAddr);
   endtask
 
   // One more edge than the count, each a one-cycle pulse.
@@ -133,19 +132,22 @@
     int hot_set = 0;
     int hot_clear = 0;
     int warm = 0;
-    ctrl_reg_t ctrl = CtrlReset;
+    tb_config_t setup = base_config();
     longint rise = -1;
     column_rng = new(longint'(seed) * 13 + 7);
     u_matrix.set_traffic(2.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
+    setup.throttle_enable = 1'b0;
+    setup.throttle_interval = interval;
+    setup.throttle_count = count;
+    setup.col_mask[ProbeColumn] = 1'b0;
+    setup.col_mask[hot] = 1'b0;
+    program_config(setup);
     wait_live();
 
     // ENABLE AND FIRST PHASE
-    write_throttle(interval, count);
-    model.set_throttle(1'b0, interval, count);
-    ctrl.throttle_enable = 1'b1;
-    apb_write(CtrlAddr, ctrl);
-    model.set_throttle(1'b1, interval, count);
+    chip_config.throttle_enable = 1'b1;
+    config_write(CtrlAddr);
     for (int attempt = 0; attempt < 3 && rise < 0; attempt++) begin
       probe_burst(count);
       probe_wait(1'b1, current() + interval + 2 * ThrottleMargin, rise);
@@ -162,7 +164,8 @@
     column_period[hot] = 20;
     while (warm < 12) begin
       int col = rng.below(NumCols);
-      if (col == hot || col == ProbeColumn || column_rate[col] > 0.0) continue;
+      if (col == hot || col == ProbeColumn || column_rate[col] > 0.0 || chip_config.col_mask[col])
+        continue;
       column_rate[col] = 0.004 + 0.001 * real'(warm);
       warm++;
     end
@@ -177,9 +180,9 @@
       if (step % 2 == 1) begin
         cycles(rng.below(interval));
         $display("  throttle: count %0d to %0d in cycle %0d", count, counts[index], current());
+        write_throttle(interval, counts[index]);
+        model.keep_throttle_count(count);
         count = counts[index];
-        write_throttle(interval, count);
-        model.change_throttle_count(count);
       end else begin
         change_interval(interval, intervals[index], count);
         interval = intervals[index];
@@ -357,14 +360,12 @@
 
   // Settings are changed only while the lines rest and no coincidence is pending.
   task automatic noise_settings(int stretch, int layers, int dead, logic [NumLayers-1:0] enable);
-    ctrl_reg_t ctrl = CtrlReset;
     u_layers.set_noise(0.0);
     cycles(1100);
     noise_on = 1'b0;
     set_coinc(stretch, layers, dead);
-    ctrl.mode = 1'b1;
-    ctrl.layer_enable = enable;
-    apb_write(CtrlAddr, ctrl);
+    chip_config.layer_enable = enable;
+    config_write(CtrlAddr);
     cycles(40);
     noise_stretch = stretch;
     noise_layers = layers;
@@ -399,11 +400,9 @@
     u_matrix.set_traffic(4.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
     u_layers.set_shape(2, 12, 2);
-    wait_open();
-    set_trigger(40, 4, 50);
+    program_config(master_config(40, 4, 50));
     noise_latency = 40;
     branches.push_back(start);
-    enter_master();
     wait_live();
 
     noise_settings(8, 3, 16, '1);
@@ -667,6 +666,7 @@
     int setting = 0;
     u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
+    program_config(base_config(latencies[0], windows[0], 50));
     wait_live();
     model.order_open = 1'b1;
 
@@ -703,20 +703,16 @@
     // Each offset is run once in each direction of the change.
     for (int round = 0; round < 66; round++) begin
       int offset = round / 2 - 16;
-      trigger_reg_t value = '0;
       longint write_cycle = current() + 30;
       longint accept_cycle = write_cycle + offset;
-      bit error;
       int next = 1 - setting;
-      value.latency = 7'(latencies[next]);
-      value.window = 4'(windows[next]);
-      value.late_limit = 7'(model.late_limit);
       plan_accept(accept_cycle);
+      chip_config.latency = latencies[next];
+      chip_config.window = windows[next];
       until_cycle(write_cycle - 1);
-      u_apb.write(TriggerAddr, value, error);
-      if (error || model.now != write_cycle)
+      config_write(TriggerAddr);
+      if (model.now != write_cycle)
         fail("test", model.now, $sformatf("trigger write not answered in cycle %0d", write_cycle));
-      model.set_trigger(latencies[next], windows[next], model.late_limit);
       until_cycle((accept_cycle > write_cycle ? accept_cycle : write_cycle) + 2);
       note_write_order(accept_cycle, write_cycle, latencies[setting], windows[setting], latencies[next],
                        windows[next]);
