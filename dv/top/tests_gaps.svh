@@ -66,7 +66,8 @@
   task automatic probe_release(longint rise, int interval);
     longint fall;
     probe_wait(1'b0, rise + interval + 4 * ThrottleMargin, fall);
-    if (fall < 0 || fall - rise < interval - ProbeTolerance || fall - rise > interval + ProbeTolerance)
+    if (fall < 0 || fall - rise < interval - ProbeTolerance ||
+        fall - rise > interval + ProbeTolerance)
       fail("throttle", model.now, $sformatf(
            "probe column throttled in cycle %0d and freed in cycle %0d, the interval is %0d",
            rise,
@@ -106,8 +107,9 @@
     model.change_throttle_interval(new_interval);
     latest = old_next > write_cycle + new_interval ? old_next : write_cycle + new_interval;
     probe_wait(1'b1, latest + 2 * ThrottleMargin, rise);
-    $display("  throttle: interval %0d to %0d written in cycle %0d, old boundary %0d, probe throttled in cycle %0d",
-             interval, new_interval, write_cycle, old_next, rise);
+    $display(
+        "  throttle: interval %0d to %0d in cycle %0d, old boundary %0d, probe throttled in cycle %0d",
+        interval, new_interval, write_cycle, old_next, rise);
     if (rise < 0) begin
       fail("throttle", model.now, $sformatf(
            "interval changed from %0d to %0d in cycle %0d: probe column not throttled by cycle %0d",
@@ -170,7 +172,8 @@
       warm++;
     end
     for (int col = 0; col < NumCols; col++)
-      if (column_rate[col] == 0.0 && col != hot && col != ProbeColumn) column_rate[col] = 0.03 / NumCols;
+      if (column_rate[col] == 0.0 && col != hot && col != ProbeColumn)
+        column_rate[col] = 0.03 / NumCols;
     column_activity = 1'b1;
     throttle_checks(30, hot, known, hot_set, hot_clear);
 
@@ -245,7 +248,6 @@
   longint noise_coincidences;
   longint noise_splits;
   longint noise_announced[longint];
-  longint noise_failures;
 
   function automatic bit layer_group(logic [NumLayers-1:0] stretched);
     for (int l = 0; l + noise_layers <= NumLayers; l++) begin
@@ -304,12 +306,14 @@
       if (!twin) branches.push_back(next[i]);
     end
     if (branches.size() > BranchLimit) begin
-      fail("layers", at, $sformatf("%0d open outcomes, more than the judge follows", branches.size()));
+      fail("layers", at, $sformatf(
+           "%0d open outcomes, more than the judge follows", branches.size()));
       while (branches.size() > 1) void'(branches.pop_back());
     end
   endfunction
 
-  // An accept_o edge must be due in a branch, and a branch whose due cycle passes without one drops.
+  // An accept_o edge must be due in a branch, and a branch whose due cycle passes without one
+  // drops.
   function automatic void observe(bit rise);
     gap_branch kept[$];
     foreach (branches[i]) begin
@@ -324,12 +328,12 @@
       if (keep) kept.push_back(b);
     end
     if (kept.size() == 0) begin
-      noise_failures++;
-      fail("layers", noise_cycle, rise ? "accept_o rose where no allowed outcome has an accept" :
-                                           "accept_o stayed low where every allowed outcome has one");
-      // carry on from the branch that fits best
+      if (rise) fail("layers", noise_cycle, "accept_o rose where no allowed outcome has an accept");
+      else fail("layers", noise_cycle, "accept_o stayed low where every allowed outcome has one");
+      // carry on from the first branch, taking the chip's outcome for this cycle
       foreach (branches[i]) begin
-        if (branches[i].due.size() > 0 && branches[i].due[0] == noise_cycle) void'(branches[i].due.pop_front());
+        if (branches[i].due.size() > 0 && branches[i].due[0] == noise_cycle)
+          void'(branches[i].due.pop_front());
         if (rise) branches[i].taken++;
       end
       while (branches.size() > 1) void'(branches.pop_back());
@@ -427,15 +431,17 @@
         fail("layers", model.now, "outcomes still open after the last accept was due");
     expected_vetoes = int'(branches[0].vetoes);
     $display(
-        "  layer noise: %0d coincidences, %0d taken, %0d vetoed, %0d open outcomes met, %0d accept_o edges",
-        noise_coincidences, branches[0].taken, branches[0].vetoes, noise_splits, model.master_matched);
+        "  layer noise: %0d coincidences, %0d taken, %0d vetoed, %0d open outcomes, %0d accept_o edges",
+        noise_coincidences, branches[0].taken, branches[0].vetoes, noise_splits,
+        model.master_matched);
     if (branches[0].taken < 20 || branches[0].vetoes < 5)
       fail("test", model.now, "too few accepts or vetoes to judge the coincidence logic");
     drain();
   endtask
 
   // ACCEPTS NEAR A SYNC AND A TRIGGER WRITE
-  // An accept sampled within 4 cycles of a sync or of a trigger write may fall on either side of it.
+  // An accept sampled within 4 cycles of a sync or of a trigger write may fall on either side of
+  // it.
   // Each such accept is kept here with the outcomes that the specification allows, and the first
   // header words of its frame pick one of them before the model checks the frame.
   localparam int OrderBand = 4;
@@ -542,7 +548,7 @@
         if (int'(f.head1.end_bin) == ((accept_bin - r.outcome[s].latency) & 8'hFF) &&
             int'(f.head1.window) == r.outcome[1-s].window)
           fail("order", model.now, $sformatf(
-               "accept %0d cycles from the trigger write took L = %0d from %s the write and W = %0d from %s it",
+               "accept %0d cycles from the trigger write took L = %0d from %s it and W = %0d from %s it",
                r.offset,
                r.outcome[s].latency,
                side_name(s),
@@ -553,7 +559,7 @@
     end
     if (!r.allowed[side]) begin
       fail("order", model.now, $sformatf(
-           "event of the accept %0d cycles from the %s came %s it, which only a distance of %0d or less allows",
+           "event of the accept %0d cycles from the %s came %s it, allowed only %0d cycles or closer",
            r.offset,
            cause_name(r.by_sync),
            side_name(side),
@@ -594,7 +600,8 @@
     end
   end
 
-  function automatic void note_sync_order(longint accept_cycle, longint sync_cycle, int number_before);
+  function automatic void note_sync_order(longint accept_cycle, longint sync_cycle,
+                                          int number_before);
     gap_order r = new;
     tb_event e = accepted_at(accept_cycle);
     int model_side = accept_cycle >= sync_cycle + 3 ? 1 : 0;
@@ -632,8 +639,9 @@
     orders.push_back(r);
   endfunction
 
-  function automatic void note_write_order(longint accept_cycle, longint write_cycle, int latency_before,
-                                           int window_before, int latency_after, int window_after);
+  function automatic void note_write_order(longint accept_cycle, longint write_cycle,
+                                           int latency_before, int window_before, int latency_after,
+                                           int window_after);
     gap_order r = new;
     tb_event e = accepted_at(accept_cycle);
     if (e == null) return;
@@ -714,13 +722,14 @@
       if (model.now != write_cycle)
         fail("test", model.now, $sformatf("trigger write not answered in cycle %0d", write_cycle));
       until_cycle((accept_cycle > write_cycle ? accept_cycle : write_cycle) + 2);
-      note_write_order(accept_cycle, write_cycle, latencies[setting], windows[setting], latencies[next],
-                       windows[next]);
+      note_write_order(accept_cycle, write_cycle, latencies[setting], windows[setting],
+                       latencies[next], windows[next]);
       setting = next;
       cycles(120 + rng.below(60));
     end
     drain();
     model.order_open = 1'b0;
-    if (orders.size() != 0) fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
+    if (orders.size() != 0)
+      fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
     foreach (order_seen[key]) $display("  accept order, %s at offsets%s", key, order_seen[key]);
   endtask
