@@ -125,7 +125,8 @@ ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 
   ``accept_i`` is first sampled high. ``accept_o`` stays low.
 - **Master mode.** The 16 ``layer_or_i`` lines are synchronized, gated by the layer enable mask, and each
   is stretched for the programmed 1 to 32 cycles from its rising edge. A coincidence is the first cycle in
-  which n consecutive enabled layers (n from 2 to 4) are stretched together. A coincidence is vetoed
+  which n adjacent layers (n from 2 to 4) are stretched together. A disabled layer never fires, so it
+  breaks every group that spans it. A coincidence is vetoed
   during the dead time of the previous taken coincidence, while ``busy_o`` or ``ext_busy_i`` is high, and
   while a latency or mode change is pending. ``accept_o`` rises exactly 8L cycles after the cycle at whose
   end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept bin is
