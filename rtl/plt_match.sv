@@ -81,16 +81,6 @@ module plt_match
     bin_mask_t covered;
   } accept_stage_t;
 
-  function automatic logic [WindowW-1:0] clamp_window(logic [WindowW-1:0] window);
-    if (window == '0) begin
-      return WindowW'(1);
-    end
-    if (window > WindowW'(WindowMax)) begin
-      return WindowW'(WindowMax);
-    end
-    return window;
-  endfunction
-
   function automatic bin_mask_t window_mask(logic [WindowW-1:0] window);
     bin_mask_t mask;
     for (int k = 0; k < WindowMax; k++) begin
@@ -226,8 +216,8 @@ module plt_match
     accept_d.valid = accept_i.valid;
     accept_d.event_num = event_base + EventW'(accept_vetoed_i);
     accept_d.end_bin = accept_i.bin - BinW'(accept_i.latency);
-    accept_d.window = clamp_window(cfg_i.window);
-    accept_d.late_limit = cfg_i.late_limit;
+    accept_d.window = accept_i.window;
+    accept_d.late_limit = accept_i.late_limit;
     accept_d.age = tb_i.bin - accept_d.end_bin;
     for (int k = 0; k < WindowMax; k++) begin
       if (k < int'(accept_d.window)) begin

@@ -181,6 +181,8 @@ package plt_pkg;
     logic valid;
     logic [BinW-1:0] bin;  // accept bin
     logic [LatencyW-1:0] latency;  // L that goes with this accept
+    logic [WindowW-1:0] window;  // W, already limited to 1..WindowMax
+    logic [LateLimitW-1:0] late_limit;
   } accept_t;
 
   // MATCH TO FRAME

@@ -28,13 +28,18 @@ module plt_trig
   localparam int unsigned VetoW = 3;
   localparam logic [LatencyW-1:0] LowestLatency = LatencyW'(LatencyMin);
   localparam logic [LatencyW-1:0] HighestLatency = LatencyW'(LatencyMax);
+  localparam logic [WindowW-1:0] ShortestWindow = WindowW'(1);
+  localparam logic [WindowW-1:0] LongestWindow = WindowW'(WindowMax);
 
   logic [LatencyW-1:0] latency;
+  logic [WindowW-1:0] window;
   logic ext_busy_sync;
   logic busy_q;
 
   logic master_start;
   logic [LatencyW-1:0] master_latency;
+  logic [WindowW-1:0] master_window_q;
+  logic [LateLimitW-1:0] master_late_limit_q;
   trig_mode_e mode;
   logic change_pending;
   logic coinc_veto;
@@ -60,6 +65,16 @@ module plt_trig
       latency = LowestLatency;
     end else if (cfg_i.latency > HighestLatency) begin
       latency = HighestLatency;
+    end
+  end
+
+  // WINDOW IN RANGE
+  always_comb begin
+    window = cfg_i.window;
+    if (cfg_i.window == '0) begin
+      window = ShortestWindow;
+    end else if (cfg_i.window > LongestWindow) begin
+      window = LongestWindow;
     end
   end
 
@@ -117,6 +132,18 @@ module plt_trig
       .drop_o        (head_veto)
   );
 
+  // W and the late limit are sampled in every cycle, so master_start finds those of the cycle in
+  // which accept_o was issued.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      master_window_q <= ShortestWindow;
+      master_late_limit_q <= '0;
+    end else begin
+      master_window_q <= window;
+      master_late_limit_q <= cfg_i.late_limit;
+    end
+  end
+
   // SLAVE MODE
   // The bin history runs as deep as the synchronizer, so a slave accept carries the bin of the cycle
   // in which accept_i was first sampled high.
@@ -146,6 +173,8 @@ module plt_trig
       slave_accept_q.valid <= accept_rise && (mode == ModeSlave) && accept_room_i;
       slave_accept_q.bin <= bin_history_q[SyncStages-1];
       slave_accept_q.latency <= latency;
+      slave_accept_q.window <= window;
+      slave_accept_q.late_limit <= cfg_i.late_limit;
       accept_veto_q <= (accept_rise && change_pending) || edge_without_room;
       accept_numbered_q <= edge_without_room;
     end
@@ -175,6 +204,8 @@ module plt_trig
       accept_int_o.valid = 1'b1;
       accept_int_o.bin = tb_i.bin;
       accept_int_o.latency = master_latency;
+      accept_int_o.window = master_window_q;
+      accept_int_o.late_limit = master_late_limit_q;
     end
   end
 
@@ -184,8 +215,8 @@ module plt_trig
   assign accept_vetoed_o = accept_numbered_q;
 
   assign unused_inputs = ^{tb_i.tick, tb_i.word_tick, tb_i.sync, tb_i.live_any, tb_i.live_max,
-                           cfg_i.window, cfg_i.late_limit, cfg_i.sweep_enable, cfg_i.census_enable,
-                           cfg_i.census_dwell, cfg_i.census_threshold, cfg_i.irq_enable};
+                           cfg_i.sweep_enable, cfg_i.census_enable, cfg_i.census_dwell,
+                           cfg_i.census_threshold, cfg_i.irq_enable};
 
   // ASSERTIONS
   `PLT_ASSERT(one_accept_source, !(master_start && slave_accept_q.valid))
@@ -201,6 +232,8 @@ module plt_trig
   `PLT_ASSERT(accept_int_with_accept_rise, master_start == $rose(accept_o))
   `PLT_ASSERT(accept_latency_in_range,
               accept_int_o.valid |-> accept_int_o.latency inside {[LowestLatency : HighestLatency]})
+  `PLT_ASSERT(accept_window_in_range,
+              accept_int_o.valid |-> accept_int_o.window inside {[ShortestWindow : LongestWindow]})
   `PLT_ASSERT_KNOWN(accept_int_known, accept_int_o.valid)
   `PLT_ASSERT_KNOWN(busy_known, busy_q)
 
