@@ -218,10 +218,11 @@ module tb_extract;
         accept_latency = abs_bin - accept_end;
         accept_end = -1;
       end
-      cfg.window = WindowW'(accept_window);
       accept.valid = 1'b1;
       accept.bin = tb.bin;
       accept.latency = LatencyW'(accept_latency);
+      accept.window = WindowW'(accept_window);
+      accept.late_limit = cfg.late_limit;
       events.push_back('{abs_end: abs_bin - accept_latency, window: accept_window,
                        exact: accept_exact});
     end

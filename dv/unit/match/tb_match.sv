@@ -642,8 +642,8 @@ module tb_match;
     event_count = (event_count + 1) % 65536;
     ev.end_label = (int'(accept.bin) - int'(accept.latency)) & 255;
     ev.abs_end = abs_bin - ((int'(tb.bin) - ev.end_label) & 255);
-    ev.window = window_clamp(int'(cfg.window));
-    ev.late_limit = int'(cfg.late_limit);
+    ev.window = int'(accept.window);
+    ev.late_limit = int'(accept.late_limit);
     ev.accept_cycle = cycle;
     if (cluster_next_accept) begin
       place_cluster(ev.abs_end - (ev.window - 1));
@@ -1169,7 +1169,9 @@ module tb_match;
       accept_next = '{
           valid: 1'b1,
           bin: next.bin - BinW'(accept_delay),
-          latency: LatencyW'(accept_latency)
+          latency: LatencyW'(accept_latency),
+          window: WindowW'(window_clamp(accept_window)),
+          late_limit: LateLimitW'(accept_late_limit)
       };
       if (sync_after_accept) begin
         sync_after_accept = 1'b0;

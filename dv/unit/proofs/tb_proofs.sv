@@ -152,6 +152,13 @@ module tb_proofs;
       cfg.window = WindowW'($urandom_range(WindowMax + 1));
       cfg.late_limit = LateLimitW'($urandom_range(LatencyMax, 0));
     end
+
+    // W limited as the trigger unit does
+    if (accept.valid) begin
+      accept.window = (cfg.window == '0) ? WindowW'(1) : cfg.window;
+      if (accept.window > WindowW'(WindowMax)) accept.window = WindowW'(WindowMax);
+      accept.late_limit = cfg.late_limit;
+    end
   endtask
 
   // BUFFER STIMULUS

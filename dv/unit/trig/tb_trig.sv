@@ -28,6 +28,8 @@ module tb_trig;
     longint at;
     logic [BinW-1:0] bin;
     int latency;
+    int window;
+    int late_limit;
   } slave_accept_t;
 
   // DUT PORTS
@@ -290,12 +292,26 @@ module tb_trig;
   endtask
 
   // OUTPUT CHECKS
+  // W and the late limit of an accept must hold until the rising edge at which plt_match takes
+  // it, although cfg moves at the falling edge in between.
+  accept_t accept_checked;
+
+  always @(posedge clk) begin
+    if (rst_n && accept_checked.valid && ((accept_int.window !== accept_checked.window)
+        || (accept_int.late_limit !== accept_checked.late_limit))) begin
+      fail($sformatf("accept_int_o W %0d late %0d at the edge, %0d and %0d at the check",
+                     accept_int.window, accept_int.late_limit, accept_checked.window,
+                     accept_checked.late_limit));
+    end
+  end
+
   task automatic check_outputs();
     logic expect_fast_or;
     logic expect_accept;
     accept_t expect_int;
 
     bin_hist[slot(cyc)] = bin_q;
+    accept_checked = '0;
 
     if (!rst_n) begin
       if (accept_out || fast_or || busy || veto || accept_vetoed || accept_int.valid
@@ -352,6 +368,8 @@ module tb_trig;
         expect_int.valid = 1'b1;
         expect_int.bin = bin_q;
         expect_int.latency = LatencyW'(master_queue[i].latency);
+        expect_int.window = WindowW'(limit(int'(cfg.window), 1, WindowMax));
+        expect_int.late_limit = cfg.late_limit;
       end
     end
     if ((slave_queue.size() != 0) && (slave_queue[0].at == cyc)) begin
@@ -359,6 +377,8 @@ module tb_trig;
       expect_int.valid = 1'b1;
       expect_int.bin = slave_queue[0].bin;
       expect_int.latency = LatencyW'(slave_queue[0].latency);
+      expect_int.window = WindowW'(slave_queue[0].window);
+      expect_int.late_limit = LateLimitW'(slave_queue[0].late_limit);
       void'(slave_queue.pop_front());
       phase_slave++;
     end
@@ -393,13 +413,18 @@ module tb_trig;
     end
     if (expect_int.valid && (accept_int != expect_int)) begin
       fail($sformatf(
-           "accept_int_o bin %0d latency %0d, expected bin %0d latency %0d",
+           "accept_int_o bin %0d L %0d W %0d late %0d, expected bin %0d L %0d W %0d late %0d",
            accept_int.bin,
            accept_int.latency,
+           accept_int.window,
+           accept_int.late_limit,
            expect_int.bin,
-           expect_int.latency
+           expect_int.latency,
+           expect_int.window,
+           expect_int.late_limit
            ));
     end
+    if (expect_int.valid) accept_checked = accept_int;
   endtask
 
   // STIMULUS
@@ -515,6 +540,11 @@ module tb_trig;
       else cfg.mode = (cfg.mode == ModeMaster) ? ModeSlave : ModeMaster;
       config_next = cyc + ahead(100, 2500);
     end
+
+    // W and the late limit step every cycle, so an accept that takes them a cycle early or late
+    // is caught. W runs through 0 and 9 to 15 as well, which must be limited to 1 to WindowMax.
+    cfg.window = WindowW'(cyc % 16);
+    cfg.late_limit = LateLimitW'((cyc * 37) % 128);
   endtask
 
   // CYCLE MODEL
@@ -631,6 +661,8 @@ module tb_trig;
       entry.at = cyc + 1;
       entry.bin = bin_hist[slot(cyc-SyncCycles)];
       entry.latency = latency_cfg;
+      entry.window = limit(int'(cfg.window), 1, WindowMax);
+      entry.late_limit = int'(cfg.late_limit);
       slave_queue.push_back(entry);
       total_slave++;
     end
