@@ -195,6 +195,7 @@ module plt_match_formal
       assume (!rst_ni);
     end
     assume (!tb_i.sync);
+    assume (!accept_i.valid || (accept_i.window >= 1 && accept_i.window <= WindowMax));
     if (rst_ni) begin
       assume (writer_done_when_busy);
       assume (writer_skip_kept);
