@@ -686,6 +686,9 @@
   // COUNTERS OF THE MASK
   // The bank RAMs are reached through the hierarchy only to plant ECC errors.
   task automatic ram_flip(int region, int addr, logic [MaskCodeW-1:0] flips);
+`ifdef PLT_GATE
+    $fatal(1, "ram_flip reaches the bank RAM model, which the netlist does not have");
+`else
     case (region)
       0: u_dut.u_mask.g_region[0].u_bank.u_ram.mem_q[addr] ^= flips;
       1: u_dut.u_mask.g_region[1].u_bank.u_ram.mem_q[addr] ^= flips;
@@ -696,9 +699,14 @@
       6: u_dut.u_mask.g_region[6].u_bank.u_ram.mem_q[addr] ^= flips;
       default: u_dut.u_mask.g_region[7].u_bank.u_ram.mem_q[addr] ^= flips;
     endcase
+`endif
   endtask
 
   function automatic logic [MaskCodeW-1:0] ram_peek(int region, int addr);
+`ifdef PLT_GATE
+    $fatal(1, "ram_peek reaches the bank RAM model, which the netlist does not have");
+    return '0;
+`else
     case (region)
       0: return MaskCodeW'(u_dut.u_mask.g_region[0].u_bank.u_ram.mem_q[addr]);
       1: return MaskCodeW'(u_dut.u_mask.g_region[1].u_bank.u_ram.mem_q[addr]);
@@ -709,6 +717,7 @@
       6: return MaskCodeW'(u_dut.u_mask.g_region[6].u_bank.u_ram.mem_q[addr]);
       default: return MaskCodeW'(u_dut.u_mask.g_region[7].u_bank.u_ram.mem_q[addr]);
     endcase
+`endif
   endfunction
 
   // Polls a counter until it has risen by at least count, or the limit passes.
@@ -915,9 +924,13 @@
   // Flips the given bits of each copy at the next clock edge.
   task automatic upset_config(logic [2:0][CfgW-1:0] pattern);
     tmr_upset = pattern;
+`ifdef PLT_GATE
+    $fatal(1, "upset_config forces an RTL net, the netlist test has its own upset");
+`else
     force u_dut.u_ctl.u_cfg_tmr.upset = tmr_upset;
     @(negedge clk);
     release u_dut.u_ctl.u_cfg_tmr.upset;
+`endif
   endtask
 
   task automatic upset_copy(int copy, cfg_t bits);
