@@ -98,9 +98,9 @@ requirements.
 
 | Check | Result | Make target |
 |---|---|---|
-| Line and branch coverage of the RTL | 99.5 % (1,019 of 1,024 points), every cover property hit | `make coverage` |
+| Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
-| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 12 minutes | `make formal` |
+| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), 13 minutes of solver time | `make formal` |
 | Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
@@ -111,24 +111,59 @@ continuous assignments, so the figure overstates how much combinational logic th
 
 ## Layout and synthesis
 
-The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance each,
-from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and BC
-corners. `syn/sta.tcl` reads the flow's reports and prints one row per unit.
+`make synth` takes the full design through the flow's synthesis with the slang frontend and
+`SYNTH_ARGS = -noabc`. The hook `syn/hierarchy.tcl` maps instances with equal bodies onto one module and
+keeps `plt_buf`, `plt_cap`, `plt_mask_bank`, `plt_mask_sweep` and the configuration voters `plt_tmr_vote` as
+instances, so each region unit is synthesized once and the three voters of every configuration bit stay
+apart. `syn/sta.tcl` then reads the flow's reports and checks that each of the 369 configuration bits keeps
+three flops, each reloaded only through its own voter, with no net shared between the three paths.
+
+| Figure | `make synth` |
+|---|---|
+| Cells | 642,471 |
+| Flops | 74,598 |
+| RAM macros | 19 |
+| Area | 93,712 um^2 |
+| Worst setup slack before placement, WC / BC | +766 ps / +1,612 ps |
+| Configuration bits without three flops, voters and reload paths | 0 of 369 |
+| Run time and peak memory | 32 minutes, 3.5 GB |
+
+The kept module boundaries cost about 3.5 % more cells than the last flat run (613,142 cells, +1,102 ps),
+because no logic is optimized across them. The figures above are for the RTL before W and the late limit
+were moved into the accept record, which changed `plt_trig` and `plt_match` only.
+
+The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
+each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
+BC corners. `syn/sta.tcl` takes the setup and hold slack of each corner from OpenSTA on the final database
+and the rest from the flow's reports, and prints one row per unit.
 
 | Unit | Cells | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
 |---|---|---|---|---|---|---|
-| `plt_timebase` | 385 | 51 | +1,455 / +6 | +1,700 / +26 | 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_timebase` | 386 | 51 | +1,428 / +3 | +1,684 / +24 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 616 | 89 | +1,175 / +16 | +1,243 / +34 | 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_frame` | | | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` (earlier report script) |
+| `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
+| `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
-`plt_timebase` was laid out before its quarantine change. The other units (`plt_buf`, `plt_trig`,
-`plt_match`, `plt_mask`, `plt_ctl`) have not been laid out with the final RTL. A layout of the earlier
-`plt_buf` (57,338 cells, 13.8 GB) cleared its clock-tree hold repair with 990 buffers at the hit SRAM's data
-pins, and was stopped in the first pass of detailed routing, at 60 % with 8,067 violations after 30 minutes,
-to free the machine for the tests. `make synth` of the full design last ran before the
-review fixes and the new extraction path (613,142 cells, 72,073 flops, 19 macros, worst setup slack
-+1,102 ps at the slow corner before placement), and `make gate-x` and `make gate-test` have not been run on
-a full netlist.
+`plt_buf` was laid out twice at full size and missed both times. Each run was on the RTL before the change
+that takes the late flag of the expiring slot from a local copy, which moved its worst path before
+placement from +327 ps to +698 ps. In the second run the clock-tree step added 694 hold buffers, mostly at
+the hit SRAM's data pins, and after global routing (no overflow) the worst slack over both corners was
+-1 ps setup (-1.4 ps in all) and +31 ps hold. Detailed routing left 20,386 violations after its first
+pass (36 minutes, 18.2 GB peak on 5 threads), most of them end-of-line keep-out on M2, and was stopped in
+its second pass to free the machine. The first run had been stopped at 60 % of the first pass. The other
+units (`plt_trig`, `plt_match`, `plt_mask`, `plt_ctl`) have not been laid out with the final RTL. The
+`plt_timebase` and `plt_frame` rows are of the final RTL, with every net routed, and the RTL of `plt_cap`
+has not changed since its layout. Area includes the RAM macros.
+
+### Netlist tests
+
+`make gate-x` passes on the netlist of `make synth` above. Started from unknown state in Icarus, the
+netlist leaves reset with every ready, valid, busy, accept, irq and chain control output known, and they
+stay known for the 426 cycles checked (7.5 minutes, 7.2 GB). On the netlist before the last control fixes
+it failed, because `cfg_data_o` was not low in reset.
+
+`make gate-test` has not been run on the full netlist. Verilator's build of a 640,000-cell netlist needs
+more memory than the machine had free beside a layout.
 
 ## Known issues
 
@@ -136,22 +171,24 @@ Each line is a missed target, a weakness found by a test, a review or by reading
 that is not run, with its reason.
 
 - Layout and netlist tests are incomplete, as the section above says. Release 1.0 waits for them.
-- The synthesized netlist keeps three flops per configuration bit, but the flow merges the three voters and
-  their reload paths into one, because the slang frontend flattens the design before optimization. A flop
-  upset is still corrected, but a transient in the remaining voter can reach all three copies. The RTL
-  gives each copy its own voter and write path (tested by `make unit-ctl`). The check in `syn/sta.tcl`
-  now fails `make synth` on this, and the fix needs the voters kept as separate hierarchy in synthesis.
+- The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
+  global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
+  its last timing change (`make pnr PNR_UNIT=plt_buf`).
+- The triplication check of `syn/sta.tcl` has run on synthesized netlists only. On a laid-out `plt_ctl`
+  a voter gate cloned by the resizer would take a name outside its voter instance and count as a lost
+  bit, although the three paths would still be apart.
+- `syn/constraint.sdc` sets no clock uncertainty, so the slack figures carry no margin for jitter.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
-  k-induction and abc pdr stayed undecided. The frame order proof assumes no sync. Their simulation twins
-  (`make unit-proofs`) cover longer runs.
-- A vetoed `accept_i` edge during a pending change from master to slave mode takes no event number, so
-  the tower must send a sync after a mode change before it relies on the chip's event numbers.
+  k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
+  of 1 to 8 as the trigger unit sends them. Their simulation twins (`make unit-proofs`) cover longer runs.
+- A vetoed `accept_i` edge during a pending change from master to slave mode, which lasts until
+  `accept_o` has been low for 16 cycles, takes no event number, so the tower must send a sync after a mode
+  change before it relies on the chip's event numbers. An echo of `accept_o` first sampled on `accept_i`
+  more than 17 cycles after the first cycle of `accept_o` is taken as a slave accept.
 - Once the 16 spare skip records are used up (16 syncs or vetoed edges while the queue and the records
   stay full), accepts are vetoed and counted until an entry or a record is freed.
 - A 300-hit cluster in the oldest window bin at L = 100, W = 8 takes 504 cycles to extract, so its bin
   still needs a hold entry, because the column sorter needs a region's whole stream before it drains it.
-- A bin claim compares 8-bit bin labels, so a held bin exactly one label wrap (256 bins) older than a new
-  window loses its last-reader flag and keeps its hold entry until the time-out. Not seen in any test.
 - A census hit that finds the 8-entry census queue full, or whose bin is not live, is dropped and counted
   in `STATUS.census_drops`, so heavy cluster traffic in the watched column can delay the masking of a
   noisy pixel there. A shower that lies in no trigger window is counted as noise.
@@ -159,10 +196,9 @@ that is not run, with its reason.
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
   once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
   for its own cycle.
-- Not run at the top level: throttle settings changed during traffic, layer noise in master mode, and
-  accepts within 8 cycles of a sync or 16 cycles of a register write (where the specification leaves the
-  order free). The top-level model bounds the free buffer space and the hold table rather than modelling
-  them, so in the stress tests most truncated flags are accepted.
+- Not run at the top level: a change of the late limit next to an accept, and the order of accepts and
+  register writes in master mode. The top-level model bounds the free buffer space and the hold table
+  rather than modelling them, so in the stress tests most truncated flags are accepted.
 - The mask unit test and the top-level counter tests reach into the bank RAM to plant ECC errors, and the
   unit tests of the buffer and match reach internal state for their checks.
 - Coverage is line and branch coverage from Verilator, which does not instrument continuous assignments.
