@@ -142,6 +142,7 @@ and the rest from the flow's reports, and prints one row per unit.
 | `plt_timebase` | 386 | 51 | +1,428 / +3 | +1,684 / +24 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 616 | 89 | +1,175 / +16 | +1,243 / +34 | 0 | `make pnr PNR_UNIT=plt_cap` |
 | `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
+| `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
 `plt_buf` was laid out twice at full size and missed both times. Each run was on the RTL before the change
@@ -151,9 +152,10 @@ the hit SRAM's data pins, and after global routing (no overflow) the worst slack
 -1 ps setup (-1.4 ps in all) and +31 ps hold. Detailed routing left 20,386 violations after its first
 pass (36 minutes, 18.2 GB peak on 5 threads), most of them end-of-line keep-out on M2, and was stopped in
 its second pass to free the machine. The first run had been stopped at 60 % of the first pass. The other
-units (`plt_trig`, `plt_match`, `plt_mask`, `plt_ctl`) have not been laid out with the final RTL. The
-`plt_timebase` and `plt_frame` rows are of the final RTL, with every net routed, and the RTL of `plt_cap`
-has not changed since its layout. Area includes the RAM macros.
+units (`plt_trig`, `plt_match`, `plt_mask`) have not been laid out with the final RTL. The `plt_timebase`,
+`plt_frame` and `plt_ctl` rows are of the final RTL, with every net routed, and the RTL of `plt_cap` has
+not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the triplication
+check also passes, with all 369 configuration bits kept apart.
 
 ### Netlist tests
 
@@ -162,8 +164,9 @@ netlist leaves reset with every ready, valid, busy, accept, irq and chain contro
 stay known for the 426 cycles checked (7.5 minutes, 7.2 GB). On the netlist before the last control fixes
 it failed, because `cfg_data_o` was not low in reset.
 
-`make gate-test` has not been run on the full netlist. Verilator's build of a 640,000-cell netlist needs
-more memory than the machine had free beside a layout.
+`make gate-test` has not passed on the full netlist. Its first step found the three copy flops of all 369
+configuration bits in the hierarchical netlist, but Verilator had not finished building the 640,000-cell
+netlist after 60 minutes at 13.4 GB, and the run was stopped.
 
 ## Known issues
 
@@ -174,9 +177,9 @@ that is not run, with its reason.
 - The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
   global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
   its last timing change (`make pnr PNR_UNIT=plt_buf`).
-- The triplication check of `syn/sta.tcl` has run on synthesized netlists only. On a laid-out `plt_ctl`
-  a voter gate cloned by the resizer would take a name outside its voter instance and count as a lost
-  bit, although the three paths would still be apart.
+- A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
+  the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
+  apart. The `plt_ctl` layout has no such clone.
 - `syn/constraint.sdc` sets no clock uncertainty, so the slack figures carry no margin for jitter.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
   k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
