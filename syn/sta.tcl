@@ -34,11 +34,17 @@ proc metrics {name args} {
   return [lmap key $args {figure $json "^\\s*\"$key\": (-?\[0-9.eE+-\]+),?$" $key}]
 }
 
-# The flow gives the worst slack over both corners only. OpenSTA answers in seconds.
+# The flow gives the worst slack over both corners only. OpenSTA answers in seconds, and with
+# 1e30 when no path is timed, which must fail rather than pass as a huge slack.
 proc slack {corner min_max} {
+  set check [dict get {max setup min hold} $min_max]
   set ps [expr {[sta::worst_slack_scene $corner $min_max] * 1e12}]
+  if {$ps > 1e6} {
+    fail "no timed $check path at $corner"
+    return ?
+  }
   if {$ps < 0} {
-    fail "negative [dict get {max setup min hold} $min_max] slack at $corner"
+    fail "negative $check slack at $corner"
   }
   return [format %+.0f $ps]
 }
@@ -85,8 +91,11 @@ proc check_triplication {prefix} {
       incr lost
     }
   }
+  if {$width eq "?"} {
+    set lost ?
+  }
   puts "configuration bits: $width, without three flops, voters and reload paths: $lost"
-  if {$lost > 0} {
+  if {$lost ne "?" && $lost > 0} {
     fail "configuration triplication lost in $lost bits"
   }
 }
@@ -124,8 +133,12 @@ if {$stage eq "route"} {
   lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
   set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
   foreach check {setup hold} worst $flow column {3 4} {
-    set corners [expr {min([lindex $row $column], [lindex $row $column+2])}]
-    if {$worst ne "?" && abs($corners - $worst) > 1} {
+    set pair [list [lindex $row $column] [lindex $row $column+2]]
+    if {$worst eq "?" || "?" in $pair} {
+      continue
+    }
+    set corners [expr {min([lindex $pair 0], [lindex $pair 1])}]
+    if {abs($corners - $worst) > 1} {
       fail "worst $check slack $corners ps differs from the flow's $worst ps"
     }
   }
