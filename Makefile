@@ -193,7 +193,8 @@ synth: flow-home
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth $(RESULTS)
 
-# A unit whose flow stops gets no row, and the target fails after the other units have run.
+# A unit whose flow stops gets a line that says so instead of a row, and the target fails after
+# the other units have run.
 pnr: flow-home
 	@status=0; rows=$(SYN_DIR)/pnr/rows.txt; mkdir -p $(SYN_DIR)/pnr; : > $$rows; \
 	for unit in $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT)); do \
@@ -201,8 +202,11 @@ pnr: flow-home
 	  $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit finish \
 	    && $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit PLT_STAGE=route $(RESULTS) \
 	         > $$log 2>&1 || status=1; \
-	  grep -h '^ROW ' $$log 2>/dev/null | cut -c5- >> $$rows \
-	    || echo "$$unit: the flow stopped before the results" >> $$rows; \
+	  if grep -q '^ROW ' $$log 2>/dev/null; then \
+	    grep -h '^ROW ' $$log | cut -c5- >> $$rows; \
+	  else \
+	    echo "$$unit: the flow stopped before the results" >> $$rows; \
+	  fi; \
 	  grep -h '^FAIL ' $$log 2>/dev/null >> $$rows || true; \
 	done; \
 	grep -h '^HEAD ' $(SYN_DIR)/pnr/*.results.log 2>/dev/null | head -1 | cut -c6-; cat $$rows; \
