@@ -265,9 +265,10 @@ def main():
     print(f"annotated sources in {annotated}")
     for entry in never:
         print(f"cover point never hit: {entry}")
+        problems.append(f"cover point {entry} never hit")
     print(f"RTL line and branch coverage {total:.1f} % (goal {args.goal:g} %)")
     if total < args.goal:
-        print(f"coverage target missed: {total:.1f} % < {args.goal:g} %")
+        problems.append(f"coverage {total:.1f} % is below the goal of {args.goal:g} %")
     if problems:
         fail("the figures above cannot be used:\n  " + "\n  ".join(problems))
 
