@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
 through it and reported only faults they could show. A second review of the plan, also by reading, added
 cases S1 to S6. Each fault below is given with its failing case, its severity, the fix now in the design,
-and the test or run that covers it. Test names are those of ``dv/top/tests.txt`` (top level, ``make top``)
-and ``dv/unit`` (unit level, ``make unit-<name>``).
+and the test or run that covers it. Test names are those of the top-level test list (``make top``)
+and of the unit tests (``make unit-<name>``).
 
 First review
 ------------

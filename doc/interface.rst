@@ -9,7 +9,7 @@ coincidences in master mode, keeps an ECC-protected golden copy of the pixel mas
 latches, and masks noisy pixels on its own.
 
 This document specifies what is seen at the ports and in the registers. The registers are listed in
-:doc:`registers`.
+"Registers", section "Register map".
 
 Clocking and reset
 ------------------

@@ -5,7 +5,8 @@ The host reaches the chip through an APB4 slave on ``clk_i``. Addresses are byte
 every register is 32 bits wide at a word-aligned address. The configuration is held in three copies that
 are voted every cycle, the event counters are 32 bits and saturate, and ``irq_o`` reports the sticky status
 bits that the host has enabled. The offsets, fields and reset values below are also given in
-``rtl/plt_reg_pkg.sv`` and, for software, in ``sw/plt_regs.h``. A unit test keeps the two in step.
+the register package ``plt_reg_pkg`` and, for software, in the C register header. A unit test keeps the
+two in step.
 
 Host interface
 --------------

@@ -1,7 +1,7 @@
 Top-level test plan
 ===================
 
-The top-level testbench in ``dv/top`` runs the whole chip among behavioral models of its surroundings and
+The top-level testbench runs the whole chip among behavioral models of its surroundings and
 checks what comes out of its ports against one transaction-level reference model. The model and the tests
 are written from the interface specification and the register map only, never from the RTL.
 
@@ -32,9 +32,9 @@ Reference model
 
 The model sees only the ports. It follows the bin counter on ``bin_gray_o``, the region transfers, the
 accepts, syncs and resets. Each hit is judged in its list-write cycle, 4 cycles after the transfer, with
-the rules of the interface specification: masked, not live, late, region buffer full, or stored. For each
-accept the model derives the event number, E, W and the late limit, and marks the window bins that are not
-live.
+the rules of the interface specification (section "Region ports"): masked, not live, late, region buffer
+full, or stored. For each accept the model derives the event number, E, W and the late limit, and marks the
+window bins that are not live.
 
 The specification leaves a few outcomes to the design. There the model keeps both outcomes, and the frame
 must carry the flag that explains a missing hit. This applies to:
@@ -62,7 +62,7 @@ first data slot must hold a frame word. Pad words must be zero and are dropped. 
   appears only once 16 skipped events are unsent. It repeats the window of the youngest event held, which
   is the last event before it in the frame order whose window is known (a queued event or a skip record).
 
-``dv/top/check_link.py`` decodes every block from the flipped words with reedsolo, compares the result with
+The link checker decodes every block from the flipped words with reedsolo, compares the result with
 the sent data, and compares the sent parity with reedsolo's encoding. It also compares 4,096 GF(2^8)
 products and the generator polynomial between reedsolo and galois.
 
@@ -125,7 +125,7 @@ if no hit took longer than 1 us to leave the matrix, so the test also checks tha
 Tests
 -----
 
-Each test has its own seed in ``dv/top/tests.txt``. Unless noted, L = 50, W = 4 and the late limit is 50.
+Each test has its own seed in the test list. Unless noted, L = 50, W = 4 and the late limit is 50.
 
 Every test starts by writing all configuration registers through the host and reading them back. The
 model takes its configuration from the same record as the host writes. After each reset in mid-run,
@@ -235,18 +235,18 @@ window bin and the other half anywhere in the window. The rest of the triggers a
 Running
 -------
 
-``make top BUILD=build/<name>`` builds the testbench and runs every line of ``dv/top/tests.txt``. A test
-passes when the simulation prints PASS and the link checker passes. ``make top
-TOP_LIST=dv/top/long_tests.txt`` runs ``target1_long`` over 10 ms of chip time. It takes about 14 minutes
-and is not part of the suite. The log of each test ends with a summary of the hits, frames, flags, link
-and counters, and ``+trace`` prints every accept and frame.
+``make top`` builds the testbench and runs every test of the list. A test passes when the simulation
+prints PASS and the link checker passes. The long run ``target1_long`` over 10 ms of chip time has a list
+of its own, which the README names. It takes about 14 minutes and is not part of the suite. The log of
+each test ends with a summary of the hits, frames, flags, link and counters, and ``+trace`` prints every
+accept and frame.
 
 Results
 -------
 
 We ran ``make -k -j4 top`` on the design as it stood when this plan was first written. The tests added
-since then are listed with their figures in the README. The suite takes about 2.5
-minutes on four cores once the testbench is built. In-window hits count every transferred hit whose bin lies
+since then are listed with their figures in the README, section "Measured results". The suite takes about
+2.5 minutes on four cores once the testbench is built. In-window hits count every transferred hit whose bin lies
 in a window, once per frame, so overlapping windows count a hit twice.
 
 =====================  ======  =========  ==================  ==============================================
