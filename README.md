@@ -41,9 +41,9 @@ Reed-Solomon protected blocks on a 320 Mb/s link. It runs on one 400 MHz clock a
 - APB4 registers with triplicated configuration, each copy reloaded and written from its own voter, and
   32-bit saturating counters.
 
-The specification is in `doc/interface.rst` and `doc/registers.rst`, the C register header is
-`sw/plt_regs.h`, and the test plan and the review record are `doc/test_plan.rst` and
-`doc/design_review.rst`.
+The specification is the Pallet-ROC interface specification together with Registers, and the
+Top-level test plan and the Design review record the tests and the review. All four are in `doc`, and the
+C register header is in `sw`.
 
 ## Build and test
 
@@ -128,9 +128,9 @@ three flops, each reloaded only through its own voter, with no net shared betwee
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
 | Run time and peak memory | 32 minutes, 3.5 GB |
 
-The kept module boundaries cost about 3.5 % more cells than the last flat run (613,142 cells, +1,102 ps),
-because no logic is optimized across them. The figures above are for the RTL before W and the late limit
-were moved into the accept record, which changed `plt_trig` and `plt_match` only.
+The kept module boundaries cost about 3.5 % more cells than the last flat run of `make synth` (613,142
+cells, +1,102 ps), because no logic is optimized across them. The figures above are for the RTL before W
+and the late limit were moved into the accept record, which changed `plt_trig` and `plt_match` only.
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
