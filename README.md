@@ -184,6 +184,8 @@ that is not run, with its reason.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
   k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
   of 1 to 8 as the trigger unit sends them. Their simulation twins (`make unit-proofs`) cover longer runs.
+  The frame order proof has no cover task, so `make formal` does not show that its bound reaches a
+  finished item, a skipped item or an item with repeats.
 - A vetoed `accept_i` edge during a pending change from master to slave mode, which lasts until
   `accept_o` has been low for 16 cycles, takes no event number, so the tower must send a sync after a mode
   change before it relies on the chip's event numbers. An echo of `accept_o` first sampled on `accept_i`
