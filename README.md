@@ -41,9 +41,8 @@ Reed-Solomon protected blocks on a 320 Mb/s link. It runs on one 400 MHz clock a
 - APB4 registers with triplicated configuration, each copy reloaded and written from its own voter, and
   32-bit saturating counters.
 
-The specification is the Pallet-ROC interface specification together with Registers, and the
-Top-level test plan and the Design review record the tests and the review. All four are in `doc`, and the
-C register header is in `sw`.
+The specification is in two documents in `doc`, the Pallet-ROC interface specification and Registers.
+The Top-level test plan and the Design review are there too, and the C register header is in `sw`.
 
 ## Build and test
 
