@@ -148,7 +148,8 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # sync cycles. Bounded at 6 cycles from reset, about 30 s with bitwuzla. Its cover task shows that
 # the bound reaches a move to hold, a full hold table, a time-out in the tick of a move and the
 # release of a held list, but not an empty free list. formal/match: frame order of the trigger
-# queue at 4 entries and 2 skip records, bounded at 24 cycles from reset, about 13 minutes. Each
+# queue at 4 entries and 2 skip records, bounded at 24 cycles from reset, about 13 minutes. Its
+# cover task reaches a finished item, a skipped item, a freed entry and an item with repeats. Each
 # proof has its own folder in formal/, and each task its own in $(BUILD)/formal. sby exits
 # nonzero on a failed, undecided or timed-out proof or an unreached cover, so any of them fails
 # the target.

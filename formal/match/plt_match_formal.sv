@@ -207,6 +207,12 @@ module plt_match_formal
       assert (entry_kept);
       assert (item_in_order);
       assert (item_for_accept);
+
+      // Reached within the bound
+      cover (item_done && !taken_skip_q);
+      cover (item_done && taken_skip_q);
+      cover (entry_done);
+      cover (item_done && (taken_repeat_q != '0));
     end
   end
 `else

@@ -99,7 +99,7 @@ requirements.
 |---|---|---|
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
-| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), 13 minutes of solver time | `make formal` |
+| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), 13 minutes of solver time, and a cover task shows that the bound reaches a finished item, a skipped item, a freed entry and an item with repeats | `make formal` |
 | Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
@@ -183,8 +183,6 @@ that is not run, with its reason.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
   k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
   of 1 to 8 as the trigger unit sends them. Their simulation twins (`make unit-proofs`) cover longer runs.
-  The frame order proof has no cover task, so `make formal` does not show that its bound reaches a
-  finished item, a skipped item or an item with repeats.
 - A vetoed `accept_i` edge during a pending change from master to slave mode, which lasts until
   `accept_o` has been low for 16 cycles, takes no event number, so the tower must send a sync after a mode
   change before it relies on the chip's event numbers. An echo of `accept_o` first sampled on `accept_i`
