@@ -119,17 +119,16 @@ three flops, each reloaded only through its own voter, with no net shared betwee
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 642,471 |
-| Flops | 74,598 |
+| Cells | 643,005 |
+| Flops | 74,610 |
 | RAM macros | 19 |
-| Area | 93,712 um^2 |
-| Worst setup slack before placement, WC / BC | +766 ps / +1,612 ps |
+| Area | 93,748 um^2 |
+| Worst setup slack before placement, WC / BC | +869 ps / +1,617 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
-| Run time and peak memory | 32 minutes, 3.5 GB |
+| Run time and peak memory | 31 minutes, 3.5 GB |
 
 The kept module boundaries cost about 3.5 % more cells than the last flat run of `make synth` (613,142
-cells, +1,102 ps), because no logic is optimized across them. The figures above are for the RTL before W
-and the late limit were moved into the accept record, which changed `plt_trig` and `plt_match` only.
+cells, +1,102 ps), because no logic is optimized across them. The figures above are for the final RTL.
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
