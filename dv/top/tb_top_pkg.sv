@@ -143,6 +143,8 @@ package tb_top_pkg;
   } frame_state_e;
 
   // MODEL RECORDS
+  typedef class tb_event;
+
   class tb_hit;
     int unsigned id;
     int region;
@@ -158,6 +160,11 @@ package tb_top_pkg;
     bit must;  // stored for certain, only truncation may remove it
     bit maybe_late;  // a late flag also explains its absence
     bit maybe_masked;  // a golden mask write raced its lookup
+    longint write_abs;  // bin count in the list-write cycle
+    bit age_open;  // above the lower of the late limits in force
+    bit store_open;  // stored for certain unless its bin was read
+    bit flag_open;  // may have set the late flag of its bin
+    tb_event readers[$];  // events closed at the list write that cover its bin
   endclass
 
   class tb_bin;
@@ -166,6 +173,7 @@ package tb_top_pkg;
     bit late_possible;
     bit trunc_certain;
     bit trunc_possible;
+    bit late_forced;  // late flag left open by an accept near a sync
     int candidates;
     int stored_low[NumRegions];
     int stored_high[NumRegions];
@@ -899,11 +907,47 @@ package tb_top_pkg;
       end
     endfunction
 
-    function bit read_possible(longint bin_index);
+    function bit read_possible(longint bin_index, tb_hit h);
+      bit possible = 1'b0;
       foreach (pending[i])
-      if (pending[i].covers(bin_index) && abs_bin > pending[i].end_abs + pending[i].late_limit)
+      if (pending[i].covers(bin_index) && abs_bin > pending[i].end_abs + pending[i].late_limit) begin
+        possible = 1'b1;
+        h.readers.push_back(pending[i]);
+      end
+      return possible;
+    endfunction
+
+    function bit read_by(tb_hit h);
+      foreach (h.readers[i])
+      if (h.readers[i].covers(h.bin_abs) &&
+          h.write_abs > h.readers[i].end_abs + h.readers[i].late_limit)
         return 1'b1;
       return 1'b0;
+    endfunction
+
+    // An event whose late limit was left open until its frame showed the side of a trigger write
+    // has it now. A hit that no closed event could have read is then judged again.
+    function void rejudge(tb_event e);
+      for (int k = 0; k < e.window; k++) begin
+        tb_bin b;
+        bit flag = 1'b0;
+        if (!bin_table.exists(e.end_abs - k)) continue;
+        b = bin_table[e.end_abs-k];
+        foreach (b.hits[j]) begin
+          tb_hit h = b.hits[j];
+          if (h.fate == FateCandidate && h.maybe_late && !h.age_open && !read_by(h)) begin
+            h.maybe_late = 1'b0;
+            h.flag_open  = 1'b0;
+            if (h.store_open) begin
+              h.must = 1'b1;
+              must_count++;
+              counted_must++;
+            end
+          end
+          flag |= h.flag_open;
+        end
+        if (!b.late_forced) b.late_possible = flag;
+      end
     endfunction
 
     function void classify(tb_hit h);
@@ -961,10 +1005,16 @@ package tb_top_pkg;
         fate_count[FateLate]++;
         counted[FateLate]++;
         if (alive == AnswerYes) b.late_certain = 1'b1;
-        else b.late_possible = 1'b1;
+        else begin
+          b.late_possible = 1'b1;
+          h.flag_open = 1'b1;
+        end
         return;
       end
-      maybe_late = h.age > limit_low || read_possible(h.bin_abs);
+      h.write_abs = abs_bin;
+      h.age_open = h.age > limit_low;
+      maybe_late = h.age_open || read_possible(h.bin_abs, h);
+      h.flag_open = maybe_late;
 
       if (occupancy_low[h.region] >= BufferSize) begin
         if (trace) overflow_trace(h);
@@ -983,7 +1033,8 @@ package tb_top_pkg;
       h.maybe_late = maybe_late;
       if (maybe_late) b.late_possible = 1'b1;
       if (occupancy_high[h.region] >= BufferSize) b.trunc_possible = 1'b1;
-      h.must = alive == AnswerYes && !maybe_late && !h.maybe_masked && occupancy_high[h.region] < BufferSize;
+      h.store_open = alive == AnswerYes && !h.maybe_masked && occupancy_high[h.region] < BufferSize;
+      h.must = h.store_open && !maybe_late;
       if (h.must) begin
         must_count++;
         counted_must++;
