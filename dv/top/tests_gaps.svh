@@ -5,6 +5,8 @@
       "throttle_change": test_throttle_change();
       "layer_noise": test_layer_noise(length);
       "accept_order": test_accept_order();
+      "late_change_accept": test_late_change_accept();
+      "master_write_order": test_master_write_order();
       default: found = 1'b0;
     endcase
   endtask
@@ -450,6 +452,7 @@
     int number;
     int latency;
     int window;
+    int late_limit;
     bit [WindowLimit-1:0] lost_certain;
     bit [WindowLimit-1:0] lost_possible;
     bit [WindowLimit-1:0] sync_late;
@@ -463,7 +466,7 @@
     int offset;  // accept cycle minus sync or write cycle
     outcome_t outcome[2];  // before and after
     bit allowed[2];
-    int chosen = -1;
+    int chosen = -1;  // 2 while the frame leaves the side open
   endclass
 
   gap_order orders[$];
@@ -474,6 +477,7 @@
     o.number = int'(e.number);
     o.latency = e.latency;
     o.window = e.window;
+    o.late_limit = e.late_limit;
     o.lost_certain = e.lost_certain;
     o.lost_possible = e.lost_possible;
     o.sync_late = e.sync_late;
@@ -487,6 +491,7 @@
     e.number = o.number;
     e.latency = o.latency;
     e.window = o.window;
+    e.late_limit = o.late_limit;
     e.end_abs = e.accept_abs - o.latency;
     e.end_bin = (accept_bin - o.latency) & 8'hFF;
     e.lost_certain = o.lost_certain;
@@ -494,7 +499,11 @@
     e.sync_late = o.sync_late;
     e.sync_trunc = o.sync_trunc;
     if (o.late_open)
-      for (int k = 0; k < o.window; k++) model.get_bin(e.end_abs - k).late_possible = 1'b1;
+      for (int k = 0; k < o.window; k++) begin
+        tb_bin b = model.get_bin(e.end_abs - k);
+        b.late_possible = 1'b1;
+        b.late_forced = 1'b1;
+      end
   endfunction
 
   function automatic tb_event accepted_at(longint cycle);
@@ -527,18 +536,34 @@
     gap_order r;
     int side = -1;
     int current_side;
+    bit fits[2];
     if (orders.size() == 0 || model.pending.size() == 0 || model.pending[0] != orders[0].e) return;
     r = orders.pop_front();
     current_side = r.outcome[1].number == int'(r.e.number) && r.outcome[1].window == r.e.window &&
         r.outcome[1].latency == r.e.latency ? 1 : 0;
     for (int s = 0; s < 2; s++) begin
       int accept_bin = (r.e.end_bin + r.e.latency) & 8'hFF;
-      bit match;
-      if (r.by_sync) match = int'(f.head0.event_num) == r.outcome[s].number;
+      if (r.by_sync) fits[s] = int'(f.head0.event_num) == r.outcome[s].number;
       else
-        match = int'(f.head1.end_bin) == ((accept_bin - r.outcome[s].latency) & 8'hFF) &&
+        fits[s] = int'(f.head1.end_bin) == ((accept_bin - r.outcome[s].latency) & 8'hFF) &&
             int'(f.head1.window) == r.outcome[s].window;
-      if (match && (side < 0 || s == current_side)) side = s;
+    end
+    // A write that keeps L and W gives both sides the same header. The side is then known only
+    // outside the band, and inside it the lower late limit stays in force for the model.
+    if (fits[0] && fits[1]) begin
+      if (r.allowed[0] && r.allowed[1]) begin
+        r.chosen = 2;
+        order_seen[{cause_name(r.by_sync), ", open"}] = {
+          order_seen[{cause_name(r.by_sync), ", open"}], $sformatf(" %0d", r.offset)
+        };
+        note_close(r);
+        return;
+      end
+      side = r.allowed[0] ? 0 : 1;
+    end else if (fits[0]) begin
+      side = 0;
+    end else if (fits[1]) begin
+      side = 1;
     end
     // The model reports a frame that fits neither side. A window that takes L from one side and W
     // from the other is named here as well.
@@ -575,6 +600,23 @@
       if (r.by_sync) renumber_after(r, side == 1 ? 1 : -1);
       apply_outcome(r.e, r.outcome[side]);
     end
+    if (r.outcome[0].late_limit != r.outcome[1].late_limit) begin
+      r.e.late_limit = r.outcome[side].late_limit;
+      model.rejudge(r.e);
+      note_close(r);
+    end
+  endfunction
+
+  // READ AFTER THE CLOSE
+  // An event is read only after its window has closed, so no hit word of its frame can reach the
+  // link before the tick at which the age of E passes its late limit.
+  tb_event close_event;
+  longint close_abs;
+  longint close_checked;
+
+  function automatic void note_close(gap_order r);
+    close_event = r.e;
+    close_abs = r.e.end_abs + r.e.late_limit + 1;
   endfunction
 
   tb_frame judged_frame;
@@ -583,7 +625,20 @@
     if (model != null && model.frame != null && model.frame_state == FrameBody &&
         model.frame != judged_frame) begin
       judged_frame = model.frame;
+      close_event  = null;
       judge_frame(model.frame);
+    end
+    if (model != null && close_event != null && model.frame == judged_frame &&
+        model.frame.hits.size() > 0) begin
+      close_checked++;
+      if (model.abs_bin < close_abs)
+        fail("order", model.now, $sformatf(
+             "event %0d sent a hit word at E age %0d, its late limit %0d has not passed",
+             close_event.number,
+             model.abs_bin - close_event.end_abs,
+             close_event.late_limit
+             ));
+      close_event = null;
     end
     if (model != null && orders.size() > 0) begin
       bit waiting;
@@ -639,12 +694,13 @@
     orders.push_back(r);
   endfunction
 
-  function automatic void note_write_order(longint accept_cycle, longint write_cycle,
-                                           int latency_before, int window_before, int latency_after,
-                                           int window_after);
+  function automatic gap_order note_write_order(longint accept_cycle, longint write_cycle,
+                                                int latency_before, int window_before,
+                                                int latency_after, int window_after,
+                                                int late_before = -1, int late_after = -1);
     gap_order r = new;
     tb_event e = accepted_at(accept_cycle);
-    if (e == null) return;
+    if (e == null) return null;
     r.e = e;
     r.by_sync = 1'b0;
     r.offset = int'(accept_cycle - write_cycle);
@@ -654,6 +710,7 @@
       r.outcome[s] = outcome_of(e);
       r.outcome[s].latency = s == 0 ? latency_before : latency_after;
       r.outcome[s].window = s == 0 ? window_before : window_after;
+      if (late_before >= 0) r.outcome[s].late_limit = s == 0 ? late_before : late_after;
       r.outcome[s].lost_certain = '0;
       r.outcome[s].lost_possible = '0;
       for (int k = 0; k < r.outcome[s].window; k++) begin
@@ -665,7 +722,14 @@
         endcase
       end
     end
+    // Until the frame shows the side, the model takes the lower late limit of the allowed sides,
+    // which allows every hit that the earlier close could make late.
+    if (r.allowed[0] && r.allowed[1])
+      e.late_limit = r.outcome[0].late_limit < r.outcome[1].late_limit ? r.outcome[0].late_limit :
+          r.outcome[1].late_limit;
+    else e.late_limit = r.outcome[r.allowed[0] ? 0 : 1].late_limit;
     orders.push_back(r);
+    return r;
   endfunction
 
   task automatic test_accept_order();
@@ -722,8 +786,8 @@
       if (model.now != write_cycle)
         fail("test", model.now, $sformatf("trigger write not answered in cycle %0d", write_cycle));
       until_cycle((accept_cycle > write_cycle ? accept_cycle : write_cycle) + 2);
-      note_write_order(accept_cycle, write_cycle, latencies[setting], windows[setting],
-                       latencies[next], windows[next]);
+      void'(note_write_order(accept_cycle, write_cycle, latencies[setting], windows[setting],
+                             latencies[next], windows[next]));
       setting = next;
       cycles(120 + rng.below(60));
     end
@@ -732,4 +796,481 @@
     if (orders.size() != 0)
       fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
     foreach (order_seen[key]) $display("  accept order, %s at offsets%s", key, order_seen[key]);
+  endtask
+
+  // LATE LIMIT CHANGED NEXT TO AN ACCEPT
+  // Each round writes a new late limit from 8 cycles before to 8 cycles after an accept, raised and
+  // lowered in turn. Three writes in four also change W, so the frame header shows which side of
+  // the write the accept fell on, and its late limit must come from the same side.
+  localparam int LateRounds = 34;
+  localparam int LateLatency = 30;
+
+  typedef struct {
+    longint at;
+    longint bin_abs;
+  } aged_hit_t;
+
+  // Directed hits go out in time order, because a region serves its directed hits in the order sent.
+  function automatic void plan_aged(ref aged_hit_t plan[$], input longint bin_abs, input int age);
+    aged_hit_t item;
+    int index = plan.size();
+    item.bin_abs = bin_abs;
+    item.at = model.cycle_of(bin_abs + age, rng.range(0, 3)) - CapLatency;
+    while (index > 0 && plan[index-1].at > item.at) index--;
+    plan.insert(index, item);
+  endfunction
+
+  task automatic test_late_change_accept();
+    int limit = 25;
+    int window = 3;
+    int offsets[2][$];
+    gap_order rounds[$];
+    bit raising[$];
+    int between_hits = 0;
+    int raised_taken = 0;
+    u_matrix.set_traffic(3.0e6, 40, 0.05, 0.0);
+    u_serdes.set_ready(100, 4);
+    program_config(base_config(LateLatency, window, limit));
+    wait_live();
+    model.order_open = 1'b1;
+
+    // every offset once in each direction, in random order
+    for (int direction = 0; direction < 2; direction++) begin
+      for (int offset = -8; offset <= 8; offset++) offsets[direction].push_back(offset);
+      offsets[direction].shuffle();
+    end
+
+    for (int round = 0; round < LateRounds; round++) begin
+      bit raise = round % 2 == 0;
+      int offset = offsets[round%2].pop_front();
+      bit shows_side = (round / 2) % 4 != 3;
+      int next_limit;
+      int next_window = window;
+      int low;
+      int high;
+      int widest;
+      longint end_abs = model.abs_bin + 10;
+      longint accept_cycle = model.cycle_of(end_abs + LateLatency, rng.range(1, 6));
+      longint write_cycle = accept_cycle - offset;
+      aged_hit_t plan[$];
+      gap_order r;
+
+      if (raise) next_limit = round % 8 == 0 ? 100 : rng.range(limit + 25, 100);
+      else next_limit = round % 8 == 1 ? 25 : rng.range(25, limit - 25);
+      if (shows_side) while (next_window == window) next_window = rng.range(1, 6);
+      low = limit < next_limit ? limit : next_limit;
+      high = limit < next_limit ? next_limit : limit;
+      widest = window > next_window ? window : next_window;
+
+      // stored before the accept, between the two limits after the write, and beyond both
+      for (int k = 0; k < widest; k++) begin
+        int first_between = low + 3 > LateLatency + k + 3 ? low + 3 : LateLatency + k + 3;
+        repeat (2) plan_aged(plan, end_abs - k, rng.range(2, 18));
+        if (first_between <= high - 3)
+          repeat (3) begin
+            plan_aged(plan, end_abs - k, rng.range(first_between, high - 3));
+            between_hits++;
+          end
+        if (high + 3 <= 124) plan_aged(plan, end_abs - k, rng.range(high + 3, 124));
+        plan_aged(plan, end_abs - k, rng.range(130, 140));
+      end
+      foreach (plan[i])
+        void'(send(rng.below(NumCols), rng.below(NumRows), plan[i].bin_abs, rng.below(64),
+                   plan[i].at, 1'b0));
+
+      plan_accept(accept_cycle);
+      chip_config.window = next_window;
+      chip_config.late_limit = next_limit;
+      until_cycle(write_cycle - 1);
+      config_write(TriggerAddr);
+      if (model.now != write_cycle)
+        fail("test", model.now, $sformatf("trigger write not answered in cycle %0d", write_cycle));
+      until_cycle((accept_cycle > write_cycle ? accept_cycle : write_cycle) + 2);
+      r = note_write_order(accept_cycle, write_cycle, LateLatency, window, LateLatency, next_window,
+                           limit, next_limit);
+      if (r != null) begin
+        rounds.push_back(r);
+        raising.push_back(raise);
+      end
+      if (model.trace)
+        $display("LATE round %0d: limit %0d to %0d, W %0d to %0d, accept %0d cycles from the write",
+                 round, limit, next_limit, window, next_window, offset);
+      window = next_window;
+      limit = next_limit;
+      until_bin(end_abs + 150);
+    end
+    drain();
+    model.order_open = 1'b0;
+
+    if (orders.size() != 0)
+      fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
+    foreach (order_seen[key]) $display("  late limit change, %s at offsets%s", key, order_seen[key]);
+    // A raised limit taken by the accept is the case that makes every hit between the limits a
+    // required one.
+    foreach (rounds[i])
+      if (raising[i] && rounds[i].chosen == 1) raised_taken++;
+    $display(
+        "  late limit change: %0d rounds, %0d hits between the limits, %0d raised limits taken by their accept, %0d hit words checked against the close",
+        rounds.size(), between_hits, raised_taken, close_checked);
+    if (rounds.size() != LateRounds || raised_taken < 3 || close_checked < LateRounds / 2)
+      fail("test", model.now, "too few rounds reached the cases the test is for");
+  endtask
+
+  // MASTER MODE WRITE ORDER
+  // Trigger, layer enable and mode writes around coincidences and around accept_o. A write within
+  // CoincBand cycles of a completing edge may fall on either side of the coincidence, and one within
+  // OrderBand cycles of accept_o on either side of the accept.
+  localparam int CoincBand = 8;
+  localparam int MasterLatencies[3] = '{25, 32, 40};
+
+  longint master_rises[$];
+  longint master_rise_last = -1;
+  longint veto_low;
+  longint veto_high;
+
+  // W of a master accept may be taken at its coincidence or at accept_o. Bit 0 of the readings is
+  // at accept_o and bit 1 at the coincidence. All accepts must agree on one.
+  typedef struct {
+    gap_order r;
+    bit at_accept[2];
+    bit at_coincidence[2];
+  } window_reading_t;
+
+  window_reading_t window_readings[$];
+  int window_rounds[string];
+
+  always @(negedge clk)
+    if (model != null && model.master && model.accept_out_last && model.accept_out_run == 1 &&
+        model.now != master_rise_last) begin
+      master_rise_last = model.now;
+      master_rises.push_back(model.now);
+    end
+
+  function automatic bit rose_at(longint cycle);
+    foreach (master_rises[i]) if (master_rises[i] == cycle) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // A particle over exactly three layers, so that disabling one of them breaks its coincidence. A
+  // few hits go into the bins of the window that ends at its completing edge.
+  function automatic longint order_particle(longint at, int first = -1);
+    longint edge_cycle;
+    longint edge_abs;
+    int edge_phase;
+    if (first < 0) first = rng.range(0, NumLayers - 3);
+    edge_cycle = u_layers.particle(first, 3, at, 3);
+    model.predict(edge_cycle, edge_abs, edge_phase);
+    repeat (3) begin
+      longint stamp = edge_abs - rng.below(3);
+      void'(send(rng.below(NumCols), rng.below(NumRows), stamp, rng.below(64),
+                 model.cycle_of(stamp + rng.range(3, 6), rng.below(BinCycles)), 1'b0));
+    end
+    return edge_cycle;
+  endfunction
+
+  task automatic veto_check(string what);
+    logic [ApbDataW-1:0] value;
+    cycles(16);
+    apb_read(CntVetoAddr, value);
+    if (value < veto_low || value > veto_high)
+      fail("trigger", model.now, $sformatf(
+           "%s: CNT_VETO reads %0d, expected %0d to %0d", what, value, veto_low, veto_high));
+    veto_low  = value;
+    veto_high = value;
+  endtask
+
+  function automatic void add_vetoes(int low, int high);
+    veto_low  += low;
+    veto_high += high;
+  endfunction
+
+  // Notes the accept of a coincidence with a W write near it, with the sides each reading allows.
+  function automatic void note_window(longint edge_cycle, longint accept_cycle, longint write_cycle,
+                                      int latency, int window_before, int window_after);
+    window_reading_t item;
+    item.r = note_write_order(accept_cycle, write_cycle, latency, window_before, latency,
+                              window_after);
+    if (item.r == null) return;
+    item.at_accept[0] = accept_cycle - write_cycle <= OrderBand;
+    item.at_accept[1] = accept_cycle - write_cycle >= -OrderBand;
+    item.at_coincidence[0] = edge_cycle - write_cycle <= CoincBand;
+    item.at_coincidence[1] = edge_cycle - write_cycle >= -CoincBand;
+    for (int s = 0; s < 2; s++) item.r.allowed[s] = item.at_accept[s] || item.at_coincidence[s];
+    window_readings.push_back(item);
+  endfunction
+
+  task automatic trigger_write(longint write_cycle, int latency, int window);
+    chip_config.latency = latency;
+    chip_config.window = window;
+    until_cycle(write_cycle - 1);
+    config_write(TriggerAddr);
+    if (model.now != write_cycle)
+      fail("test", model.now, $sformatf("trigger write not answered in cycle %0d", write_cycle));
+  endtask
+
+  function automatic int other_window(int window);
+    int next = window;
+    while (next == window) next = rng.range(1, 8);
+    return next;
+  endfunction
+
+  // W alone, written near the coincidence or near accept_o, and a coincidence soon after the write,
+  // which a write that keeps L must not veto.
+  task automatic order_window_round(bit near_accept);
+    int latency = chip_config.latency;
+    int window = chip_config.window;
+    int next_window = other_window(window);
+    longint edge_cycle = order_particle(current() + 20);
+    longint accept_cycle = edge_cycle + BinCycles * latency;
+    longint write_cycle = near_accept ? accept_cycle + rng.range(-8, 8) :
+        edge_cycle + rng.range(-12, 12);
+    longint follow_start = write_cycle + CoincBand + 1 > edge_cycle + 30 ?
+        write_cycle + CoincBand + 1 : edge_cycle + 30;
+    longint follow_edge = order_particle(follow_start + rng.below(20));
+    model.expect_master(accept_cycle, latency);
+    model.expect_master(follow_edge + BinCycles * latency, latency);
+    trigger_write(write_cycle, latency, next_window);
+    until_cycle((accept_cycle > write_cycle ? accept_cycle : write_cycle) + 2);
+    note_window(edge_cycle, accept_cycle, write_cycle, latency, window, next_window);
+    until_cycle(follow_edge + BinCycles * latency + 40);
+    window_rounds[near_accept ? "W near accept_o" : "W near the coincidence"]++;
+    veto_check("W write");
+  endtask
+
+  // L and W, written near a coincidence or near its accept_o. A coincidence in flight holds the new
+  // L back and vetoes coincidences until its accept is due.
+  task automatic order_latency_round(bit near_accept);
+    int latency = chip_config.latency;
+    int window = chip_config.window;
+    int next_latency = latency;
+    int next_window = other_window(window);
+    longint edge_cycle;
+    longint old_accept;
+    longint new_accept;
+    longint write_cycle;
+    longint follow_start;
+    longint follow_edge;
+    longint follow_accept;
+    longint veto_start = -1;
+    longint first_veto;
+    longint last_veto;
+    bit in_flight;
+    bit write_first;
+    bit follow_open = 1'b0;
+    bit follow_vetoed = 1'b0;
+    longint taken_accept = -1;
+    int taken_latency;
+    while (next_latency == latency) next_latency = MasterLatencies[rng.below(3)];
+
+    edge_cycle = order_particle(current() + 20 + rng.below(8));
+    old_accept = edge_cycle + BinCycles * latency;
+    new_accept = edge_cycle + BinCycles * next_latency;
+    write_cycle = near_accept ? old_accept + rng.range(-16, 8) : edge_cycle + rng.range(-16, 16);
+    if (write_cycle < current() + 2) write_cycle = current() + 2;
+    in_flight = write_cycle - edge_cycle > CoincBand;
+    write_first = edge_cycle - write_cycle > CoincBand;
+
+    // the next coincidence, and one during the pending change well ahead of it
+    if (in_flight) follow_start = old_accept + rng.range(-16, 24);
+    else if (write_first) follow_start = edge_cycle + rng.range(30, 100);
+    else
+      follow_start = (old_accept > new_accept ? old_accept : new_accept) + rng.range(CoincBand + 1, 24);
+    if (follow_start < write_cycle + CoincBand + 1) follow_start = write_cycle + CoincBand + 1;
+    if (in_flight) begin
+      first_veto = write_cycle + CoincBand + 1 > edge_cycle + 30 ? write_cycle + CoincBand + 1 :
+          edge_cycle + 30;
+      last_veto = (old_accept - 20 < follow_start - 40) ? old_accept - 20 : follow_start - 40;
+      if (first_veto <= last_veto) veto_start = first_veto + rng.below(int'(last_veto - first_veto + 1));
+    end
+    if (veto_start >= 0) begin
+      void'(order_particle(veto_start));
+      add_vetoes(1, 1);
+    end
+    follow_edge = order_particle(follow_start);
+    follow_accept = follow_edge + BinCycles * next_latency;
+
+    if (write_first) model.expect_master(new_accept, next_latency);
+    else if (in_flight) model.expect_master(old_accept, latency);
+    else begin
+      model.expect_master(old_accept, latency, 1'b1);
+      model.expect_master(new_accept, next_latency, 1'b1);
+    end
+    if (in_flight && follow_edge <= old_accept - CoincBand - 1) begin
+      follow_vetoed = 1'b1;
+      add_vetoes(1, 1);
+    end else if (in_flight && follow_edge <= old_accept + CoincBand) begin
+      follow_open = 1'b1;
+      model.expect_master(follow_accept, next_latency, 1'b1);
+    end else begin
+      model.expect_master(follow_accept, next_latency);
+    end
+
+    trigger_write(write_cycle, next_latency, next_window);
+    until_cycle((old_accept > new_accept ? old_accept : new_accept) + 2);
+    if (write_cycle + 2 > current()) until_cycle(write_cycle + 2);
+
+    // the coincidence near the write
+    if (rose_at(old_accept) && rose_at(new_accept))
+      fail("trigger", model.now, $sformatf(
+           "one coincidence gave accept_o in cycles %0d and %0d", old_accept, new_accept));
+    if (rose_at(old_accept)) begin
+      taken_accept  = old_accept;
+      taken_latency = latency;
+    end else if (rose_at(new_accept)) begin
+      taken_accept  = new_accept;
+      taken_latency = next_latency;
+    end else begin
+      add_vetoes(1, 1);
+    end
+    if (taken_accept >= 0)
+      note_window(edge_cycle, taken_accept, write_cycle, taken_latency, window, next_window);
+
+    until_cycle(follow_accept + 40);
+    if (follow_open && !rose_at(follow_accept)) add_vetoes(1, 1);
+    if (model.trace)
+      $display(
+          "ORDER L %0d to %0d: write %0d cycles from the edge, %0d from its L = %0d accept; taken L %0d; vetoed %0d, next coincidence %0d cycles from the old accept",
+          latency, next_latency, write_cycle - edge_cycle, write_cycle - old_accept, latency,
+          taken_accept >= 0 ? taken_latency : 0, veto_start >= 0, follow_edge - old_accept);
+    window_rounds[in_flight ? "L with the coincidence in flight" : write_first ?
+        "L before the coincidence" : "L at the coincidence"]++;
+    veto_check("L write");
+  endtask
+
+  // One layer of the particle's three disabled near its edges, an unrelated layer disabled, or a
+  // layer of the particle disabled while its coincidence is in flight.
+  task automatic order_layer_round(int variant);
+    int latency = chip_config.latency;
+    int first = rng.range(1, NumLayers - 4);
+    int layer = first + rng.below(3);
+    longint start = current() + 40;
+    longint edge_cycle = order_particle(start, first);
+    longint accept_cycle = edge_cycle + BinCycles * latency;
+    longint write_cycle;
+    bit breaks = variant != 1;
+    case (variant)
+      0: write_cycle = edge_cycle + rng.range(-24, 16);
+      1: begin
+        write_cycle = edge_cycle + rng.range(-8, 8);
+        layer = first < NumLayers / 2 ? NumLayers - 1 : 0;
+      end
+      default: write_cycle = edge_cycle + rng.range(CoincBand + 1, BinCycles * latency - CoincBand);
+    endcase
+    if (write_cycle < current() + 2) write_cycle = current() + 2;
+    if (!breaks || write_cycle - edge_cycle > CoincBand) model.expect_master(accept_cycle, latency);
+    else if (start - write_cycle <= CoincBand) model.expect_master(accept_cycle, latency, 1'b1);
+    chip_config.layer_enable[layer] = 1'b0;
+    until_cycle(write_cycle - 1);
+    config_write(CtrlAddr);
+    until_cycle(accept_cycle + 40);
+    chip_config.layer_enable = '1;
+    config_write(CtrlAddr);
+    window_rounds[$sformatf("layer enable, variant %0d", variant)]++;
+    veto_check("layer enable write");
+  endtask
+
+  // Master to slave with the coincidence in flight or near it, coincidences and accept_o echoes on
+  // accept_i while the change waits, then a slave accept and back to master.
+  task automatic order_mode_round(bit in_flight);
+    int latency = chip_config.latency;
+    longint edge_cycle = order_particle(current() + 20);
+    longint accept_cycle = edge_cycle + BinCycles * latency;
+    longint write_cycle;
+    longint veto_start = -1;
+    longint echo_cycle = -1;
+    longint first_echo;
+    bit open = 1'b0;
+    if (in_flight)
+      write_cycle = edge_cycle + rng.range(CoincBand + 1, BinCycles * latency + 12);
+    else write_cycle = edge_cycle + rng.range(-24, CoincBand);
+    if (write_cycle < current() + 2) write_cycle = current() + 2;
+
+    if (write_cycle - edge_cycle > CoincBand) begin
+      longint first_veto = write_cycle + CoincBand + 1 > edge_cycle + 30 ?
+          write_cycle + CoincBand + 1 : edge_cycle + 30;
+      model.expect_master(accept_cycle, latency);
+      if (first_veto <= accept_cycle - 20) begin
+        veto_start = first_veto + rng.below(int'(accept_cycle - 20 - first_veto + 1));
+        void'(order_particle(veto_start));
+        add_vetoes(1, 1);
+      end
+      // an echo of accept_o first sampled at most 17 cycles after its first cycle
+      first_echo = (write_cycle > accept_cycle ? write_cycle : accept_cycle) + OrderBand + 1;
+      if (first_echo <= accept_cycle + 17) begin
+        echo_cycle = first_echo + rng.below(int'(accept_cycle + 17 - first_echo + 1));
+        plan_accept(echo_cycle);
+        add_vetoes(1, 1);
+      end
+    end else if (edge_cycle - write_cycle > CoincBand) begin
+      // slave mode at the coincidence, which the specification does not count either way
+      add_vetoes(0, 1);
+    end else begin
+      open = 1'b1;
+      model.expect_master(accept_cycle, latency, 1'b1);
+    end
+
+    chip_config.master = 1'b0;
+    until_cycle(write_cycle - 1);
+    config_write(CtrlAddr);
+    until_cycle(accept_cycle + 40);
+    if (open && !rose_at(accept_cycle)) add_vetoes(0, 1);
+    model.master = 1'b0;
+    plan_accept(current() + 20);
+    cycles(100);
+    chip_config.master = 1'b1;
+    config_write(CtrlAddr);
+    model.master = 1'b1;
+    cycles(40);
+    window_rounds[in_flight ? "mode with the coincidence in flight" :
+        "mode near the coincidence"]++;
+    veto_check("mode write");
+  endtask
+
+  task automatic test_master_write_order();
+    int readings = 3;
+    logic [ApbDataW-1:0] value;
+    u_matrix.set_traffic(3.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    u_layers.set_shape(4, 12, 2);
+    program_config(master_config(MasterLatencies[0], 2, 50));
+    wait_live();
+    model.order_open = 1'b1;
+    apb_read(CntVetoAddr, value);
+    veto_low  = value;
+    veto_high = value;
+
+    for (int round = 0; round < 16; round++) order_window_round(round % 2);
+    for (int round = 0; round < 24; round++) order_latency_round(round % 3 == 2);
+    for (int round = 0; round < 12; round++) order_layer_round(round % 3);
+    for (int round = 0; round < 8; round++) order_mode_round(round % 2);
+
+    expected_vetoes = int'(veto_low);
+    drain();
+    model.order_open = 1'b0;
+    if (orders.size() != 0)
+      fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
+
+    // every accept near a W write must follow the same reading
+    foreach (window_readings[i]) begin
+      window_reading_t item = window_readings[i];
+      int fits = 0;
+      if (item.r.chosen < 0 || item.r.chosen > 1) continue;
+      if (item.at_accept[item.r.chosen]) fits |= 1;
+      if (item.at_coincidence[item.r.chosen]) fits |= 2;
+      if ((readings & fits) == 0)
+        fail("order", model.now, $sformatf(
+             "the accept %0d cycles from a W write took the %s W, which neither the time of its accept_o nor that of its coincidence fits together with the earlier accepts",
+             item.r.offset,
+             item.r.chosen ? "new" : "old"
+             ));
+      else readings &= fits;
+    end
+    foreach (window_rounds[key]) $display("  write order: %0d rounds of %s", window_rounds[key], key);
+    foreach (order_seen[key]) $display("  write order, %s at offsets%s", key, order_seen[key]);
+    $display("  write order: W taken %s, %0d accept_o edges, CNT_VETO %0d",
+             readings == 1 ? "at accept_o" : readings == 2 ? "at the coincidence" :
+             readings == 3 ? "at either, no accept told them apart" : "inconsistently",
+             master_rises.size(), veto_low);
+    if (readings == 3)
+      fail("test", model.now, "no W write fell between a coincidence and its accept_o");
   endtask
