@@ -118,6 +118,22 @@ truncated. An accept sampled after bin 0 appeared but ordered before the sync ha
 which the specification defines no horizon, so its late flags are left open. The events after the sync are
 renumbered to follow the chosen order.
 
+The late limit of an accept in that band shows in its frame only through the header, and only when the
+same write changed W. Until the header arrives, the model therefore gives such an event the lower of the
+two limits, so that every hit its earlier close could make late may be missing from a late bin. Once W
+shows the side, the event takes that side's late limit and the model judges again every hit of its window
+that only a closed event could have made late. A hit that no event could have read by its list-write cycle
+is then required. Because an event is read only after its window has closed, no hit word of its frame may
+reach the link before the tick at which the age of E passes its late limit.
+
+In master mode L is fixed at the coincidence, since a change of L waits for the delay line. The
+specification takes W when the accept is registered, which in master mode can mean the coincidence or
+``accept_o``. For an accept whose coincidence and ``accept_o`` lie on different sides of a W write,
+``master_write_order`` allows either, but every accept of the run must follow the same one. A write within
+8 cycles of a completing layer edge may fall on either side of the coincidence, as for the busy vetoes. A
+coincidence in slave mode may or may not be counted in ``CNT_VETO``, because the specification defines
+vetoes in master mode only. Each other coincidence that gives no ``accept_o`` must be counted.
+
 Target 1 is measured over every transferred hit whose bin lies in a window. The fraction that appears in
 frames must be at least 99.9%, and every missing hit must lie in a flagged bin. A target-1 run is only valid
 if no hit took longer than 1 us to leave the matrix, so the test also checks that.
@@ -227,6 +243,16 @@ Test                     Stimulus                                               
 ``accept_order``         accepts 8 cycles before to 8 cycles after a sync, then 16   order left free
                          cycles before to 16 cycles after a write of L and W, each
                          offset once with L and W raised and once with them lowered
+``late_change_accept``   L = 30, 34 accepts with the late limit written 8 cycles     late limit taken with
+                         before to 8 cycles after each, raised and lowered in turn   the accept, R2
+                         between 25 and 100, W written with it in three rounds of
+                         four, hits stored before the accept, between the two
+                         limits and beyond both, background with held-back hits
+``master_write_order``   master mode, L = 25 to 40, W written near coincidences and  settings in flight,
+                         near accept_o, L and W written with a coincidence before,   CNT_VETO
+                         at and in flight, a layer disabled near and after a
+                         coincidence, master to slave near and after a coincidence
+                         with coincidences and accept_i echoes while it waits
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -310,9 +336,11 @@ Limits of the testbench
   older events may be waiting for their seal. Either frame type is then accepted.
 - ``busy_o`` is only required high from the queue count. The derandomizer side is checked by ``derand_full``
   seeing busy rise.
-- Only ``accept_order`` places accepts within 8 cycles of a sync or 16 cycles of a register write. It
-  writes L and W but keeps the late limit, whose order against an accept shows only in hits that arrive
-  between the two possible closes.
+- Only ``accept_order`` places accepts within 8 cycles of a sync or 16 cycles of a write of L, and only
+  ``late_change_accept`` within 8 cycles of a write of the late limit. When the late limit changes alone,
+  the frame does not show the side of an accept in the band, and the model keeps the lower limit.
+- The specification bounds when an event is read from below only. An accept that takes the lower of two
+  late limits but is read as late as the higher one would close is therefore not caught.
 - Apart from ``layer_noise``, master mode is run with clean coincidences on quiet layer lines.
 - The specification does not say whether the dead time ends before or after the cycle D cycles after a
   taken coincidence. The directed tests place coincidences one cycle inside or outside, and
