@@ -129,7 +129,8 @@ reach the link before the tick at which the age of E passes its late limit.
 In master mode L is fixed at the coincidence, since a change of L waits for the delay line. The
 specification takes W when the accept is registered, which in master mode can mean the coincidence or
 ``accept_o``. For an accept whose coincidence and ``accept_o`` lie on different sides of a W write,
-``master_write_order`` allows either, but every accept of the run must follow the same one. A write within
+``master_write_order`` allows either, but every accept of the run must follow the same one. A W written
+together with a new L may also wait with that L while a coincidence is in flight. A write within
 8 cycles of a completing layer edge may fall on either side of the coincidence, as for the busy vetoes. A
 coincidence in slave mode may or may not be counted in ``CNT_VETO``, because the specification defines
 vetoes in master mode only. Each other coincidence that gives no ``accept_o`` must be counted.
@@ -246,13 +247,15 @@ Test                     Stimulus                                               
 ``late_change_accept``   L = 30, 34 accepts with the late limit written 8 cycles     late limit taken with
                          before to 8 cycles after each, raised and lowered in turn   the accept, R2
                          between 25 and 100, W written with it in three rounds of
-                         four, hits stored before the accept, between the two
-                         limits and beyond both, background with held-back hits
+                         four, hits stored before the accept and between the two
+                         limits, hits beyond both in every other window bin,
+                         background with held-back hits
 ``master_write_order``   master mode, L = 25 to 40, W written near coincidences and  settings in flight,
-                         near accept_o, L and W written with a coincidence before,   CNT_VETO
-                         at and in flight, a layer disabled near and after a
-                         coincidence, master to slave near and after a coincidence
-                         with coincidences and accept_i echoes while it waits
+                         near accept_o, L and W written before, at and after a       CNT_VETO
+                         coincidence and near its accept_o, a layer disabled near
+                         and after a coincidence, master to slave near and after a
+                         coincidence with coincidences and accept_i echoes while it
+                         waits
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest

@@ -863,6 +863,8 @@
       widest = window > next_window ? window : next_window;
 
       // stored before the accept, between the two limits after the write, and beyond both
+      // Only every other bin gets hits beyond both limits, so that a raised limit taken by the
+      // accept leaves the other bins without a late flag.
       for (int k = 0; k < widest; k++) begin
         int first_between = low + 3 > LateLatency + k + 3 ? low + 3 : LateLatency + k + 3;
         repeat (2) plan_aged(plan, end_abs - k, rng.range(2, 18));
@@ -871,7 +873,7 @@
             plan_aged(plan, end_abs - k, rng.range(first_between, high - 3));
             between_hits++;
           end
-        if (high + 3 <= 124) plan_aged(plan, end_abs - k, rng.range(high + 3, 124));
+        if (high + 3 <= 124 && k % 2 == 1) plan_aged(plan, end_abs - k, rng.range(high + 3, 124));
         plan_aged(plan, end_abs - k, rng.range(130, 140));
       end
       foreach (plan[i])
@@ -910,8 +912,9 @@
     foreach (rounds[i])
       if (raising[i] && rounds[i].chosen == 1) raised_taken++;
     $display(
-        "  late limit change: %0d rounds, %0d hits between the limits, %0d raised limits taken by their accept, %0d hit words checked against the close",
-        rounds.size(), between_hits, raised_taken, close_checked);
+        "  late limit change: %0d rounds, %0d hits between the limits, %0d raised limits taken by their accept, %0d hit words checked against the close, %0d of %0d window bins not late",
+        rounds.size(), between_hits, raised_taken, close_checked,
+        model.window_bins - model.late_bins, model.window_bins);
     if (rounds.size() != LateRounds || raised_taken < 3 || close_checked < LateRounds / 2)
       fail("test", model.now, "too few rounds reached the cases the test is for");
   endtask
@@ -985,14 +988,17 @@
   endfunction
 
   // Notes the accept of a coincidence with a W write near it, with the sides each reading allows.
+  // A W written with a new L may also wait with the L while the coincidence is in flight.
   function automatic void note_window(longint edge_cycle, longint accept_cycle, longint write_cycle,
-                                      int latency, int window_before, int window_after);
+                                      int latency, int window_before, int window_after,
+                                      bit held = 1'b0);
     window_reading_t item;
     item.r = note_write_order(accept_cycle, write_cycle, latency, window_before, latency,
                               window_after);
     if (item.r == null) return;
     item.at_accept[0] = accept_cycle - write_cycle <= OrderBand;
     item.at_accept[1] = accept_cycle - write_cycle >= -OrderBand;
+    if (held) item.at_accept[0] = 1'b1;
     item.at_coincidence[0] = edge_cycle - write_cycle <= CoincBand;
     item.at_coincidence[1] = edge_cycle - write_cycle >= -CoincBand;
     for (int s = 0; s < 2; s++) item.r.allowed[s] = item.at_accept[s] || item.at_coincidence[s];
@@ -1057,7 +1063,6 @@
     bit in_flight;
     bit write_first;
     bit follow_open = 1'b0;
-    bit follow_vetoed = 1'b0;
     longint taken_accept = -1;
     int taken_latency;
     while (next_latency == latency) next_latency = MasterLatencies[rng.below(3)];
@@ -1096,7 +1101,6 @@
       model.expect_master(new_accept, next_latency, 1'b1);
     end
     if (in_flight && follow_edge <= old_accept - CoincBand - 1) begin
-      follow_vetoed = 1'b1;
       add_vetoes(1, 1);
     end else if (in_flight && follow_edge <= old_accept + CoincBand) begin
       follow_open = 1'b1;
@@ -1123,7 +1127,8 @@
       add_vetoes(1, 1);
     end
     if (taken_accept >= 0)
-      note_window(edge_cycle, taken_accept, write_cycle, taken_latency, window, next_window);
+      note_window(edge_cycle, taken_accept, write_cycle, taken_latency, window, next_window,
+                  taken_latency == latency);
 
     until_cycle(follow_accept + 40);
     if (follow_open && !rose_at(follow_accept)) add_vetoes(1, 1);
@@ -1228,6 +1233,7 @@
 
   task automatic test_master_write_order();
     int readings = 3;
+    string reading_name;
     logic [ApbDataW-1:0] value;
     u_matrix.set_traffic(3.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
@@ -1267,9 +1273,13 @@
     end
     foreach (window_rounds[key]) $display("  write order: %0d rounds of %s", window_rounds[key], key);
     foreach (order_seen[key]) $display("  write order, %s at offsets%s", key, order_seen[key]);
-    $display("  write order: W taken %s, %0d accept_o edges, CNT_VETO %0d",
-             readings == 1 ? "at accept_o" : readings == 2 ? "at the coincidence" :
-             readings == 3 ? "at either, no accept told them apart" : "inconsistently",
+    case (readings)
+      1: reading_name = "at accept_o";
+      2: reading_name = "at the coincidence";
+      3: reading_name = "at either, no accept told them apart";
+      default: reading_name = "inconsistently";
+    endcase
+    $display("  write order: W taken %s, %0d accept_o edges, CNT_VETO %0d", reading_name,
              master_rises.size(), veto_low);
     if (readings == 3)
       fail("test", model.now, "no W write fell between a coincidence and its accept_o");
