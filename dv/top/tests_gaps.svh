@@ -930,6 +930,7 @@
   longint master_rise_last = -1;
   longint veto_low;
   longint veto_high;
+  int pending_vetoes;  // coincidences planned in a pending change of L
 
   // W of a master accept may be taken at its coincidence or at accept_o. Bit 0 of the readings is
   // at accept_o and bit 1 at the coincidence. All accepts must agree on one.
@@ -1070,13 +1071,13 @@
     edge_cycle = order_particle(current() + 20 + rng.below(8));
     old_accept = edge_cycle + BinCycles * latency;
     new_accept = edge_cycle + BinCycles * next_latency;
-    write_cycle = near_accept ? old_accept + rng.range(-16, 8) : edge_cycle + rng.range(-16, 16);
+    write_cycle = near_accept ? old_accept + rng.range(-16, 8) : edge_cycle + rng.range(-16, 40);
     if (write_cycle < current() + 2) write_cycle = current() + 2;
     in_flight = write_cycle - edge_cycle > CoincBand;
     write_first = edge_cycle - write_cycle > CoincBand;
 
     // the next coincidence, and one during the pending change well ahead of it
-    if (in_flight) follow_start = old_accept + rng.range(-16, 24);
+    if (in_flight) follow_start = old_accept + rng.range(-40, 24);
     else if (write_first) follow_start = edge_cycle + rng.range(30, 100);
     else
       follow_start = (old_accept > new_accept ? old_accept : new_accept) + rng.range(CoincBand + 1, 24);
@@ -1090,6 +1091,7 @@
     if (veto_start >= 0) begin
       void'(order_particle(veto_start));
       add_vetoes(1, 1);
+      pending_vetoes++;
     end
     follow_edge = order_particle(follow_start);
     follow_accept = follow_edge + BinCycles * next_latency;
@@ -1102,6 +1104,7 @@
     end
     if (in_flight && follow_edge <= old_accept - CoincBand - 1) begin
       add_vetoes(1, 1);
+      pending_vetoes++;
     end else if (in_flight && follow_edge <= old_accept + CoincBand) begin
       follow_open = 1'b1;
       model.expect_master(follow_accept, next_latency, 1'b1);
@@ -1279,8 +1282,12 @@
       3: reading_name = "at either, no accept told them apart";
       default: reading_name = "inconsistently";
     endcase
-    $display("  write order: W taken %s, %0d accept_o edges, CNT_VETO %0d", reading_name,
-             master_rises.size(), veto_low);
+    $display(
+        "  write order: W taken %s, %0d accept_o edges, %0d coincidences in a pending change of L, CNT_VETO %0d",
+        reading_name, master_rises.size(), pending_vetoes, veto_low);
     if (readings == 3)
       fail("test", model.now, "no W write fell between a coincidence and its accept_o");
+    if (pending_vetoes < 4)
+      fail("test", model.now, $sformatf(
+           "only %0d coincidences fell in a pending change of L", pending_vetoes));
   endtask
