@@ -1044,9 +1044,9 @@
     veto_check("W write");
   endtask
 
-  // L and W, written near a coincidence or near its accept_o. A coincidence in flight holds the new
-  // L back and vetoes coincidences until its accept is due.
-  task automatic order_latency_round(bit near_accept);
+  // L and W, written before, at or after a coincidence, or near its accept_o. A coincidence in
+  // flight holds the new L back and vetoes coincidences until its accept is due.
+  task automatic order_latency_round(int variant);
     int latency = chip_config.latency;
     int window = chip_config.window;
     int next_latency = latency;
@@ -1071,7 +1071,12 @@
     edge_cycle = order_particle(current() + 20 + rng.below(8));
     old_accept = edge_cycle + BinCycles * latency;
     new_accept = edge_cycle + BinCycles * next_latency;
-    write_cycle = near_accept ? old_accept + rng.range(-16, 8) : edge_cycle + rng.range(-16, 40);
+    case (variant)
+      0: write_cycle = edge_cycle + rng.range(-16, -CoincBand - 1);
+      1: write_cycle = edge_cycle + rng.range(-CoincBand, CoincBand);
+      2: write_cycle = edge_cycle + rng.range(CoincBand + 1, 40);
+      default: write_cycle = old_accept + rng.range(-16, 8);
+    endcase
     if (write_cycle < current() + 2) write_cycle = current() + 2;
     in_flight = write_cycle - edge_cycle > CoincBand;
     write_first = edge_cycle - write_cycle > CoincBand;
@@ -1249,7 +1254,7 @@
     veto_high = value;
 
     for (int round = 0; round < 16; round++) order_window_round(round % 2);
-    for (int round = 0; round < 24; round++) order_latency_round(round % 3 == 2);
+    for (int round = 0; round < 24; round++) order_latency_round(round % 4);
     for (int round = 0; round < 12; round++) order_layer_round(round % 3);
     for (int round = 0; round < 8; round++) order_mode_round(round % 2);
 
