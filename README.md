@@ -199,9 +199,15 @@ that is not run, with its reason.
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
   once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
   for its own cycle.
-- Not run at the top level: a change of the late limit next to an accept, and the order of accepts and
-  register writes in master mode. The top-level model bounds the free buffer space and the hold table
-  rather than modelling them, so in the stress tests most truncated flags are accepted.
+- `late_change_accept` can tell which side of a late-limit write an accept fell on only when W changes
+  with it. With the late limit alone, an accept within 4 cycles of the write is judged with the lower
+  limit. The specification bounds the read of an event from below only, so an accept that takes the lower
+  limit but is read as late as the higher one would allow is not caught.
+- The specification takes W when the accept is registered, which in master mode can mean the coincidence
+  or `accept_o`. `master_write_order` allows either as long as every accept follows the same one, and the
+  design takes W at `accept_o`.
+- The top-level model bounds the free buffer space and the hold table rather than modelling them, so in
+  the stress tests most truncated flags are accepted.
 - The mask unit test and the top-level counter tests reach into the bank RAM to plant ECC errors, and the
   unit tests of the buffer and match reach internal state for their checks.
 - Coverage is line and branch coverage from Verilator, which does not instrument continuous assignments.
