@@ -183,7 +183,7 @@ ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
 RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
-.PHONY: flow-home gate-x gate-test
+.PHONY: flow-home gate-x gate-cells gate-test
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" \
@@ -218,6 +218,8 @@ GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
 GATE_UPSET   ?= 1000
 CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+CELL_LIBS     = $(foreach family,AO INVBUF OA SEQ SIMPLE,\
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(family)_RVT_TT_nldm_*.lib*))
 
 $(GATE_NETLIST):
 	@echo "no synthesized netlist at $(GATE_NETLIST), run make synth first"; exit 1
@@ -230,21 +232,37 @@ gate-x: flow-home $(GATE_NETLIST)
 	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
 	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
 
+# Verilator does not get through the stock cell models of the whole netlist, so it reads models
+# that yosys writes from the Liberty files, and gate-cells compares those with the stock models.
+$(GATE_DIR)/cells.v: $(CELL_LIBS) | flow-home
+	@mkdir -p $(GATE_DIR)
+	yosys -q -p "read_liberty -ignore_miss_func $(CELL_LIBS); write_verilog -noattr $@"
+
+gate-cells: flow-home $(GATE_DIR)/cells.v $(GATE_NETLIST)
+	python3 dv/gate/check_cells.py $(GATE_NETLIST) $(GATE_DIR)/cells.v $(GATE_DIR)/cells_tb.v \
+	  $(GATE_DIR)/cells_lib.v
+	iverilog -g2012 -o $(GATE_DIR)/cells.vvp -s tb_gate_cells $(GATE_DIR)/cells_tb.v \
+	  $(GATE_DIR)/cells_lib.v $(CELL_MODELS) > $(GATE_DIR)/cells_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_DIR)/cells_build.log | tail -20; exit 1; }
+	@vvp -n $(GATE_DIR)/cells.vvp > $(GATE_DIR)/cells.log 2>&1; status=$$?; cat $(GATE_DIR)/cells.log; \
+	[ $$status -eq 0 ] && grep -q '^PASS gate cells' $(GATE_DIR)/cells.log
+
 # The generated code of the netlist is compiled without optimization, because at -Os the compiler
-# takes hours on one region's buffer alone. find_copies.py looks up the copy flops by module, since
+# takes hours on one region's buffer alone. Each plt_buf is the same 60,000 cells, so gate.vlt makes
+# it a hierarchical block that is built once. find_copies.py looks up the copy flops by module, since
 # the netlist keeps the voters and the region units as instances.
-$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
                  rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -DPLT_GATE \
+	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -DPLT_GATE --hierarchical dv/gate/gate.vlt \
 	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
 	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
 	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
-	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) \
+	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(GATE_DIR)/cells.v \
 	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
 
-gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
+gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
 	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
 	cd $(GATE_DIR); \
 	if ./sim $(SIMFLAGS) +test=smoke $$args > smoke.log 2>&1 \
