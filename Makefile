@@ -248,19 +248,31 @@ gate-cells: flow-home $(GATE_DIR)/cells.v $(GATE_NETLIST)
 	[ $$status -eq 0 ] && grep -q '^PASS gate cells' $(GATE_DIR)/cells.log
 
 # The generated code of the netlist is compiled without optimization, because at -Os the compiler
-# takes hours on one region's buffer alone. Each plt_buf is the same 60,000 cells, so gate.vlt makes
-# it a hierarchical block that is built once. find_copies.py looks up the copy flops by module, since
-# the netlist keeps the voters and the region units as instances.
+# takes hours on one region's buffer alone. The eight plt_buf are built once, as a library that the
+# rest of the netlist links, and the compiler runs after Verilator has exited, because the whole
+# netlist in one run needs over 9 GB even as a hierarchical build. find_copies.py looks up the copy
+# flops by module, since the netlist keeps the voters and the region units as instances.
+GATE_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale-override 1ps/1ps
+
 $(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
                  rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
-	@mkdir -p $(GATE_DIR)
+	@mkdir -p $(GATE_DIR)/buf
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -DPLT_GATE --hierarchical dv/gate/gate.vlt \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
-	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
-	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
-	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(GATE_DIR)/cells.v \
+	awk '/^module plt_buf\(/, /^endmodule/' $(GATE_NETLIST) > $(GATE_DIR)/buf/netlist.v
+	awk '/^module plt_buf\(/, /^endmodule/ {next} 1' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	$(VERILATOR) --cc --build -j $(VJOBS) -O2 -Wno-fatal --x-assign unique --x-initial unique \
+	  $(GATE_OPT) --lib-create plt_buf --top-module plt_buf --Mdir $(GATE_DIR)/buf \
+	  $(GATE_DIR)/buf/netlist.v $(GATE_DIR)/cells.v dv/gate/tb_ram_macros.v \
 	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	$(VERILATOR) $(filter-out --binary,$(VFLAGS)) --cc --exe --main $(GATE_OPT) -DPLT_GATE \
+	  --Mdir $(GATE_DIR) -o sim --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv \
+	  rtl/plt_reg_pkg.sv $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_DIR)/netlist.v $(GATE_DIR)/cells.v \
+	  $(GATE_DIR)/buf/plt_buf.sv $(GATE_DIR)/buf/libplt_buf.a \
+	  >> $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	$(MAKE) -C $(GATE_DIR) -f Vtb_top.mk -j $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS)) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GATE_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/build.log; exit 1; }
 
 gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
 	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
