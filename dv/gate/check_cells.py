@@ -26,17 +26,17 @@ def combinational(name, inputs, outputs):
 def sequential(name, inputs, outputs, generator):
     # Start in reset where the cell has one, then walk random pin changes. The clock never moves in
     # the same step as another pin, because the stock models would race on it.
-    lines = [f"  // {name}"]
+    lines = [f"  // {name}", "    changes = 0;"]
     data = [pin for pin in inputs if pin != "CLK"]
-    levels = {pin: 1 for pin in data}
+    levels = {pin: 0 if pin in ("RESETN", "SETN") else 1 for pin in data}
     for pin in data:
-        lines.append(f"    {name}_{pin} = 1'b{0 if pin in ('RESETN', 'SETN') else 1};")
+        lines.append(f"    {name}_{pin} = 1'b{levels[pin]};")
     lines.append(f"    {name}_CLK = 1'b0;")
     lines.append("    #1;")
     lines.append(f"    {name}_CLK = 1'b1;")
     lines.append("    #1;")
     for step in range(FLOP_STEPS):
-        changes = []
+        edits = []
         if generator.random() < 0.5:
             lines.append(f"    {name}_CLK = ~{name}_CLK; #1;")
             for pin in outputs:
@@ -49,12 +49,18 @@ def sequential(name, inputs, outputs, generator):
                 level = generator.randint(0, 1)
             if level != levels[pin]:
                 levels[pin] = level
-                changes.append(f"{name}_{pin} = 1'b{level};")
-        if not changes:
+                edits.append(f"{name}_{pin} = 1'b{level};")
+        if not edits:
             continue
-        lines.append("    " + " ".join(changes) + " #1;")
+        lines.append("    " + " ".join(edits) + " #1;")
         for pin in outputs:
             lines.append(f"    compare(\"{name}\", \"{pin}\", {name}_lib_{pin}, {name}_stock_{pin});")
+
+    # A flop that barely moves would pass without showing anything.
+    lines.append(f"    if (changes < {FLOP_STEPS // 20}) begin")
+    lines.append("      errors = errors + 1;")
+    lines.append(f"      $display(\"ERROR {name}: the output changed only %0d times\", changes);")
+    lines.append("    end")
     return lines
 
 
@@ -111,14 +117,15 @@ def main():
         handle.write("`timescale 1ns/10ps\n")
         handle.write("module tb_gate_cells;\n")
         handle.write("\n".join(declarations) + "\n")
-        handle.write("  integer vector;\n  integer checks;\n  integer errors;\n\n")
+        handle.write("  integer vector;\n  integer checks;\n  integer errors;\n  integer changes;\n  reg last;\n\n")
         handle.write("  task compare(input [8*32-1:0] cell_type, input [8*8-1:0] pin, input lib, input stock);\n")
         handle.write("    begin\n      checks = checks + 1;\n")
+        handle.write("      if (lib !== last) changes = changes + 1;\n      last = lib;\n")
         handle.write("      if (lib !== stock || lib === 1'bx || lib === 1'bz) begin\n        errors = errors + 1;\n")
         handle.write("        if (errors <= 20) $display(\"ERROR %0s.%0s: %b from the Liberty model, %b from the stock model\",\n")
         handle.write("                                   cell_type, pin, lib, stock);\n")
         handle.write("      end\n    end\n  endtask\n\n")
-        handle.write("  initial begin\n    checks = 0;\n    errors = 0;\n")
+        handle.write("  initial begin\n    checks = 0;\n    errors = 0;\n    changes = 0;\n")
         handle.write("\n".join(body) + "\n")
         handle.write(f"    if (errors == 0) $display(\"PASS gate cells: {len(used)} cell types, {flops} flops, %0d checks\", checks);\n")
         handle.write(f"    else $display(\"FAIL gate cells: %0d of %0d checks differ\", errors, checks);\n")
