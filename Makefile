@@ -209,9 +209,9 @@ pnr: flow-home
 	exit $$status
 
 # NETLIST TESTS
-# The netlist of make synth runs with the ASAP7 cell models and our own models of the RAM macros.
-# gate-x starts it from unknown state in Icarus. gate-test runs the smoke test under tb_top in
-# Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
+# The netlist of make synth runs with our own models of the RAM macros. gate-x starts it from
+# unknown state in Icarus on the stock ASAP7 cell models. gate-test runs the smoke test under tb_top
+# in Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
 # must end with exactly one error, the TMR correction that the counter check does not expect.
 GATE_DIR     := $(abspath $(BUILD))/gate
 GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
@@ -254,7 +254,8 @@ gate-cells: flow-home $(GATE_DIR)/cells.v $(GATE_NETLIST)
 # flops by module, since the netlist keeps the voters and the region units as instances.
 GATE_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale-override 1ps/1ps
 
-$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/top/*.sv dv/top/*.svh) \
+                 dv/gate/find_copies.py dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v \
                  rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
 	@mkdir -p $(GATE_DIR)/buf
 	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
