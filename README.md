@@ -71,6 +71,7 @@ which check the link code.
 | `make synth` | ASAP7 synthesis of the full design, outside CI |
 | `make pnr` | layout of every unit, outside CI (`PNR_UNIT=<module>` for one) |
 | `make gate-x` | the netlist of `make synth` started from unknown state in Icarus, outside CI |
+| `make gate-cells` | the cell models made from the ASAP7 Liberty files against the stock models, for every cell type of the netlist, in Icarus, outside CI |
 | `make gate-test` | the `smoke` test under the top-level testbench on the netlist of `make synth`, plain and with one configuration copy upset, outside CI |
 
 ## Measured results
@@ -159,21 +160,32 @@ check also passes, with all 369 configuration bits kept apart.
 
 ### Netlist tests
 
-`make gate-x` passes on the netlist of `make synth` above. Started from unknown state in Icarus, the
+`make gate-x` passes on the netlist of the current RTL. Started from unknown state in Icarus, the
 netlist leaves reset with every ready, valid, busy, accept, irq and chain control output known, and they
-stay known for the 426 cycles checked (7.5 minutes, 7.2 GB). On the netlist before the last control fixes
+stay known for the 426 cycles checked (9.4 minutes, 7.2 GB). On the netlist before the last control fixes
 it failed, because `cfg_data_o` was not low in reset.
 
-`make gate-test` has not passed on the full netlist. Its first step found the three copy flops of all 369
-configuration bits in the hierarchical netlist, but Verilator had not finished building the 640,000-cell
-netlist after 60 minutes at 13.4 GB, and the run was stopped.
+`make gate-test` passes on the netlist of the current RTL. The `smoke` test runs its 5,158 cycles on the
+640,000-cell netlist with no error and a link that reedsolo decodes. With copy 1 of configuration bit 368
+upset at clock edge 1000, the copies disagree for one cycle, the only error is the one TMR correction that
+the counter check does not expect, and the link still decodes. With `VJOBS=3` the build takes 15.5
+minutes at 4.0 GB (20.5 minutes with the machine fully loaded), and each run takes 30 to 40 seconds.
+
+The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
+`plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
+As a hierarchical block it also passed on an earlier netlist, but needed 9.4 GB, because the first
+Verilator run keeps 3.5 GB while the blocks are built. The cell models are written by yosys from the
+Liberty files, and Verilator reads them faster than the stock models (98 s against 148 s for `plt_buf`).
+`make gate-cells` checks them against the stock models for all 61 cell types of the netlist, with every
+input combination of the combinational cells and 4,000 random steps of each flop, including the
+asynchronous set and reset of `DFFASRHQNx1`. All 7,147 checks agree.
 
 ## Known issues
 
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Layout and netlist tests are incomplete, as the section above says. Release 1.0 waits for them.
+- Layout is incomplete, as the section above says. Release 1.0 waits for it.
 - The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
   global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
   its last timing change (`make pnr PNR_UNIT=plt_buf`).
