@@ -184,7 +184,7 @@ ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
 RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
-.PHONY: flow-home gate-x gate-test
+.PHONY: flow-home gate-x gate-cells gate-test
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" \
@@ -214,15 +214,17 @@ pnr: flow-home
 	exit $$status
 
 # NETLIST TESTS
-# The netlist of make synth runs with the ASAP7 cell models and our own models of the RAM macros.
-# gate-x starts it from unknown state in Icarus. gate-test runs the smoke test under tb_top in
-# Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
+# The netlist of make synth runs with our own models of the RAM macros. gate-x starts it from
+# unknown state in Icarus on the stock ASAP7 cell models. gate-test runs the smoke test under tb_top
+# in Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
 # must end with exactly one error, the TMR correction that the counter check does not expect.
 GATE_DIR     := $(abspath $(BUILD))/gate
 GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
 GATE_UPSET   ?= 1000
 CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
+CELL_LIBS     = $(foreach family,AO INVBUF OA SEQ SIMPLE,\
+                  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_$(family)_RVT_TT_nldm_*.lib*))
 
 $(GATE_NETLIST):
 	@echo "no synthesized netlist at $(GATE_NETLIST), run make synth first"; exit 1
@@ -235,21 +237,50 @@ gate-x: flow-home $(GATE_NETLIST)
 	@cd $(GATE_DIR); vvp -n gate_x.vvp > gate_x.log 2>&1; status=$$?; cat gate_x.log; \
 	[ $$status -eq 0 ] && grep -q '^PASS gate_x' gate_x.log
 
-# The generated code of the netlist is compiled without optimization, because at -Os the compiler
-# takes hours on one region's buffer alone. find_copies.py looks up the copy flops by module, since
-# the netlist keeps the voters and the region units as instances.
-$(GATE_DIR)/sim: $(GATE_NETLIST) $(wildcard dv/gate/* dv/top/*.sv dv/top/*.svh) \
-                 rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
+# Verilator does not get through the stock cell models of the whole netlist, so it reads models
+# that yosys writes from the Liberty files, and gate-cells compares those with the stock models.
+$(GATE_DIR)/cells.v: $(CELL_LIBS) | flow-home
 	@mkdir -p $(GATE_DIR)
-	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
-	$(VERILATOR) $(VFLAGS) --timescale-override 1ps/1ps -DPLT_GATE \
-	  -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --Mdir $(GATE_DIR) -o sim \
-	  --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv rtl/plt_reg_pkg.sv \
-	  $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
-	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_NETLIST) $(CELL_MODELS) \
-	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	yosys -q -p "read_liberty -ignore_miss_func $(CELL_LIBS); write_verilog -noattr $@"
 
-gate-test: flow-home $(GATE_DIR)/sim $(PYTHON)
+gate-cells: flow-home $(GATE_DIR)/cells.v $(GATE_NETLIST)
+	python3 dv/gate/check_cells.py $(GATE_NETLIST) $(GATE_DIR)/cells.v $(GATE_DIR)/cells_tb.v \
+	  $(GATE_DIR)/cells_lib.v
+	iverilog -g2012 -o $(GATE_DIR)/cells.vvp -s tb_gate_cells $(GATE_DIR)/cells_tb.v \
+	  $(GATE_DIR)/cells_lib.v $(CELL_MODELS) > $(GATE_DIR)/cells_build.log 2>&1 \
+	  || { grep -v 'sorry: ifnone' $(GATE_DIR)/cells_build.log | tail -20; exit 1; }
+	@vvp -n $(GATE_DIR)/cells.vvp > $(GATE_DIR)/cells.log 2>&1; status=$$?; cat $(GATE_DIR)/cells.log; \
+	[ $$status -eq 0 ] && grep -q '^PASS gate cells' $(GATE_DIR)/cells.log
+
+# The generated code of the netlist is compiled without optimization, because at -Os the compiler
+# takes hours on one region's buffer alone. The eight plt_buf are built once, as a library that the
+# rest of the netlist links, and the compiler runs after Verilator has exited, because the whole
+# netlist in one run needs over 9 GB even as a hierarchical build. find_copies.py looks up the copy
+# flops by module, since the netlist keeps the voters and the region units as instances.
+GATE_OPT := -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" --timescale-override 1ps/1ps
+
+$(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/top/*.sv dv/top/*.svh) \
+                 dv/gate/find_copies.py dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v \
+                 rtl/plt_pkg.sv rtl/plt_reg_pkg.sv
+	@mkdir -p $(GATE_DIR)/buf
+	python3 dv/gate/find_copies.py $(GATE_NETLIST) $(GATE_DIR)/gate_copies.svh
+	awk '/^module plt_buf\(/, /^endmodule/' $(GATE_NETLIST) > $(GATE_DIR)/buf/netlist.v
+	awk '/^module plt_buf\(/, /^endmodule/ {next} 1' $(GATE_NETLIST) > $(GATE_DIR)/netlist.v
+	$(VERILATOR) --cc --build -j $(VJOBS) -O2 -Wno-fatal --x-assign unique --x-initial unique \
+	  $(GATE_OPT) --lib-create plt_buf --top-module plt_buf --Mdir $(GATE_DIR)/buf \
+	  $(GATE_DIR)/buf/netlist.v $(GATE_DIR)/cells.v dv/gate/tb_ram_macros.v \
+	  > $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	$(VERILATOR) $(filter-out --binary,$(VFLAGS)) --cc --exe --main $(GATE_OPT) -DPLT_GATE \
+	  --Mdir $(GATE_DIR) -o sim --top-module tb_top -Idv/top -I$(GATE_DIR) rtl/plt_pkg.sv \
+	  rtl/plt_reg_pkg.sv $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  dv/gate/tb_gate_upset.sv dv/gate/tb_ram_macros.v $(GATE_DIR)/netlist.v $(GATE_DIR)/cells.v \
+	  $(GATE_DIR)/buf/plt_buf.sv $(GATE_DIR)/buf/libplt_buf.a \
+	  >> $(GATE_DIR)/build.log 2>&1 || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+	$(MAKE) -C $(GATE_DIR) -f Vtb_top.mk -j $(if $(filter 0,$(VJOBS)),$(shell nproc),$(VJOBS)) \
+	  OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0 >> $(GATE_DIR)/build.log 2>&1 \
+	  || { tail -20 $(GATE_DIR)/build.log; exit 1; }
+
+gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
 	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
 	cd $(GATE_DIR); \
 	if ./sim $(SIMFLAGS) +test=smoke $$args > smoke.log 2>&1 \
