@@ -118,7 +118,9 @@ Triggers
 
 Every accept gets the next 16-bit event number, starting at 0 after reset or sync. Its window is the W bins
 ending at bin E, where E is the accept bin minus L. L (25 to 100 bins), W (1 to 8 bins) and the late limit
-(25 to 100 bins) are taken when the accept is registered.
+(25 to 100 bins) are taken when the accept is registered. In master mode the accept is registered in the
+first cycle of ``accept_o``, so it takes W and the late limit of that cycle and the L of its coincidence. A
+change of L cannot reach a coincidence in flight, because it waits until none is (see below).
 
 - **Slave mode.** Each rising edge of ``accept_i`` is one accept. ``accept_i`` must stay high and then low
   for at least 2 cycles each. The accept bin is the bin shown on ``bin_gray_o`` in the cycle at whose end

@@ -213,9 +213,8 @@ that is not run, with its reason.
   with it. With the late limit alone, an accept within 4 cycles of the write is judged with the lower
   limit. The specification bounds the read of an event from below only, so an accept that takes the lower
   limit but is read as late as the higher one would allow is not caught.
-- The specification takes W when the accept is registered, which in master mode can mean the coincidence
-  or `accept_o`. `master_write_order` allows either as long as every accept follows the same one, and the
-  design takes W at `accept_o`.
+- `master_write_order` accepts W from either the coincidence or the first cycle of `accept_o`, as long as
+  every accept follows the same one. The specification now names `accept_o`, and the design follows it.
 - The top-level model bounds the free buffer space and the hold table rather than modelling them, so in
   the stress tests most truncated flags are accepted.
 - The mask unit test and the top-level counter tests reach into the bank RAM to plant ECC errors, and the
