@@ -165,8 +165,7 @@ it failed, because `cfg_data_o` was not low in reset.
 
 `make gate-test` passes on the netlist of the current RTL. The `smoke` test runs its 5,158 cycles on the
 640,000-cell netlist with no error and a link that reedsolo decodes. It is a short test (12 hits, one
-accept and one frame), so the netlist sees little traffic, and a longer run would take about an hour per
-100,000 cycles at the speed of this build. With copy 1 of configuration bit 368
+accept and one frame), so the netlist sees little traffic. With copy 1 of configuration bit 368
 upset at clock edge 1000, the copies disagree for one cycle, the only error is the one TMR correction that
 the counter check does not expect, and the link still decodes. With `VJOBS=3` the build takes 15.5
 minutes at 4.0 GB (20.5 minutes with the machine fully loaded), and each run takes 30 to 40 seconds.
