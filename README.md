@@ -140,6 +140,7 @@ and the rest from the flow's reports, and prints one row per unit.
 |---|---|---|---|---|---|---|
 | `plt_timebase` | 386 | 51 | +1,428 / +3 | +1,684 / +24 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 616 | 89 | +1,175 / +16 | +1,243 / +34 | 0 | `make pnr PNR_UNIT=plt_cap` |
+| `plt_trig` | 25,497 | 3,671 | +706 / +55 | +1,149 / +22 | 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
 | `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
