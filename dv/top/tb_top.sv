@@ -1351,10 +1351,13 @@ module tb_top;
   bit control_found;
   bit gaps_done = 1'b0;
   bit gaps_found;
+  bit release_done = 1'b0;
+  bit release_found;
 
   `include "tests_trigger.svh"
   `include "tests_control.svh"
   `include "tests_gaps.svh"
+  `include "tests_release.svh"
 
   initial begin
     wait (further_start);
@@ -1372,6 +1375,12 @@ module tb_top;
     wait (further_start);
     run_gaps_test(test_name, test_length, gaps_found);
     gaps_done = 1'b1;
+  end
+
+  initial begin
+    wait (further_start);
+    run_release_test(test_name, test_length, release_found);
+    release_done = 1'b1;
   end
 
   // MAIN
@@ -1422,8 +1431,9 @@ module tb_top;
       default: begin
         test_length = length;
         further_start = 1'b1;
-        wait (trigger_done && control_done && gaps_done);
-        if (!trigger_found && !control_found && !gaps_found) $fatal(1, "unknown test %s", test_name);
+        wait (trigger_done && control_done && gaps_done && release_done);
+        if (!trigger_found && !control_found && !gaps_found && !release_found)
+          $fatal(1, "unknown test %s", test_name);
       end
     endcase
 

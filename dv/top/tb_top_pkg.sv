@@ -1312,6 +1312,14 @@ package tb_top_pkg;
       end
 
       if (e.queued == Skipped) fail("frame", now, $sformatf("%s should have been skipped", name));
+
+      // A sync after the accept expires E at once, so only frames without one are timed.
+      if (e.accept_cycle > last_sync_cycle + 8 && abs_bin - e.end_abs < HorizonAge)
+        fail("frame", now, $sformatf(
+             "%s trailer on the link at age %0d of E, before E left the horizon",
+             name,
+             abs_bin - e.end_abs
+             ));
       if (f.trailer.window_unknown)
         fail("frame", now, $sformatf("%s window unknown without skip", name));
       if (!check_window(e, f, name)) return;

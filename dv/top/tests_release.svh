@@ -1,0 +1,549 @@
+  // RELEASE TESTS
+  task automatic run_release_test(string name, longint length, output bit found);
+    found = 1'b1;
+    case (name)
+      "quarantine_limit": test_quarantine_limit();
+      "mode_echo": test_mode_echo();
+      "census_control": test_census_control();
+      "no_room": test_no_room();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  // CHAIN OUTPUTS IN RESET
+  always @(posedge clk) begin
+    if (model != null && model.now >= 2 && !rst_n && (cfg_col != '0 || cfg_to_matrix != '0))
+      fail("chain", model.now, $sformatf(
+           "chain column select %h or data %h high in reset", cfg_col, cfg_to_matrix));
+  end
+
+  // QUARANTINE AFTER A SYNC
+  // The late limit at the sync sets the quarantine, 90 bins in the first round and 50 in the second,
+  // and the limit is changed after the sync to show that the quarantine keeps its value. Windows end
+  // around the first live bin, and every bin of the quarantine carries hits.
+  task automatic test_quarantine_limit();
+    int limits[2] = '{90, 30};
+    int changed[2] = '{40, 100};
+    u_matrix.set_traffic(5.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    program_config(base_config(50, 4, limits[0]));
+    wait_live();
+    foreach (limits[round]) begin
+      int quarantine = limits[round] > DeliveryLimit ? limits[round] : DeliveryLimit;
+      int ends[5] = '{quarantine - 20, quarantine - 2, quarantine + 1, quarantine + 3, quarantine + 10};
+      longint sync_abs;
+      longint lost_before;
+      set_trigger(50, 4, limits[round]);
+      cycles(200);
+      sync_pulse();
+      sync_abs = model.abs_bin;
+      if (model.quarantine != quarantine)
+        fail("stimulus", model.now, $sformatf(
+             "model quarantine %0d bins, %0d intended", model.quarantine, quarantine));
+      set_trigger(50, 4, changed[round]);
+      lost_before = model.lost_bins;
+      foreach (ends[i]) plan_accept_in_bin(sync_abs + ends[i] + model.latency, 3);
+
+      // three hits per bin from 25 bins before the first live bin to 12 after it
+      for (int since = quarantine - 25; since <= quarantine + 12; since++) begin
+        until_bin(sync_abs + since);
+        for (int i = 0; i < 3; i++)
+        void'(send(rng.below(NumCols), rng.below(NumRows), sync_abs + since, rng.below(64),
+                   current() + 2 + 2 * i, 1'b0));
+      end
+      until_bin(sync_abs + quarantine + 10 + model.latency + Horizon + 20);
+      // Bins since the sync below the quarantine are lost: four, four, then two of the third window.
+      if (model.lost_bins - lost_before != 10)
+        fail("stimulus", model.now, $sformatf(
+             "%0d window bins lost to the quarantine, 10 planned", model.lost_bins - lost_before));
+    end
+    drain();
+  endtask
+
+  // ECHO OF THE LAST MASTER ACCEPT
+  // The change to slave mode is written while a coincidence is in flight, and one accept_i edge
+  // follows its accept_o at a set offset. Up to 17 cycles it is vetoed without a number, later it is a
+  // slave accept. A slave accept after each round shows that the change took effect.
+  task automatic test_mode_echo();
+    int offsets[6] = '{2, 10, 17, 18, 19, 30};
+    tb_config_t setup = master_config(25, 2, 50);
+    u_matrix.set_traffic(2.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    u_layers.set_shape(2, 2, 0);
+    setup.master = 1'b0;
+    program_config(setup);
+    wait_live();
+    expected_vetoes = 0;
+    foreach (offsets[i]) begin
+      longint accept_cycle;
+      longint events_before;
+      enter_master();
+      accept_cycle = coincidence(current() + 20, model.latency);
+      until_cycle(accept_cycle - 100);
+      enter_mode(1'b0);
+
+      events_before = model.accepts;
+      if (offsets[i] > 17) begin
+        until_cycle(accept_cycle + PulseCycles + 1);
+        model.master = 1'b0;
+      end
+      until_cycle(accept_cycle + offsets[i]);
+      pulse_accept_in();
+      if (offsets[i] <= 17) expected_vetoes++;
+      until_cycle(accept_cycle + 60);
+      model.master = 1'b0;
+      if (model.accepts - events_before != (offsets[i] > 17 ? 2 : 1))
+        fail("stimulus", model.now, $sformatf(
+             "echo %0d cycles after accept_o: %0d accepts reached the model",
+             offsets[i],
+             model.accepts - events_before
+             ));
+      check_vetoes($sformatf("echo %0d cycles after accept_o", offsets[i]));
+
+      plan_accept(current() + 10);
+      cycles(60);
+      check_vetoes($sformatf("slave accept after the echo at %0d cycles", offsets[i]));
+      cycles(100);
+    end
+    drain();
+  endtask
+
+  // CENSUS CONTROL
+  task automatic census_switch(bit enable);
+    chip_config.census_enable = enable;
+    config_write(CtrlAddr);
+  endtask
+
+  task automatic census_settings(int dwell, int threshold);
+    chip_config.census_dwell = dwell;
+    chip_config.census_threshold = threshold;
+    config_write(CensusAddr);
+  endtask
+
+  // Census drops and column, read some cycles after the last hit so that it has reached the census.
+  task automatic expect_census(int drops, int col, string what);
+    status_reg_t status;
+    cycles(30);
+    apb_read(StatusAddr, status);
+    if (int'(status.census_drops) != drops || int'(status.census_col) != col)
+      fail("census", model.now, $sformatf(
+           "%s: STATUS shows %0d census drops on column %0d, expected %0d on column %0d",
+           what,
+           status.census_drops,
+           status.census_col,
+           drops,
+           col
+           ));
+  endtask
+
+  // One hit per row, stamped in the bin before the transfer, one every gap cycles.
+  task automatic census_send(int col, int rows[$], int gap, int age = 1);
+    longint at = current() + 4;
+    foreach (rows[i]) begin
+      longint stamp_abs;
+      int unused_phase;
+      model.predict(at, stamp_abs, unused_phase);
+      at = send(col, rows[i], stamp_abs - age, rng.below(64), at) + gap;
+    end
+    until_cycle(at);
+  endtask
+
+  task automatic census_column(int col, output logic [NumRows-1:0] value);
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] data;
+      read_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, data);
+      value[32*word+:32] = data;
+    end
+  endtask
+
+  // Polls STATUS until the census column leaves col and gives the cycle in which that was seen.
+  task automatic census_wait_move(int col, longint limit, output longint seen);
+    status_reg_t status;
+    seen = -1;
+    while (current() < limit) begin
+      longint sample = current();
+      apb_read(StatusAddr, status);
+      if (int'(status.census_col) != col) begin
+        seen = sample;
+        if (int'(status.census_col) != (col + 1) % NumCols)
+          fail("census", model.now, $sformatf(
+               "census moved from column %0d to %0d", col, status.census_col));
+        return;
+      end
+      cycles(40);
+    end
+    fail("census", model.now, $sformatf("census stayed on column %0d", col));
+  endtask
+
+  task automatic census_drain_log(output int entries[$]);
+    census_log_reg_t entry;
+    entries.delete();
+    do begin
+      apb_read(CensusLogAddr, entry);
+      if (entry.valid) entries.push_back(int'(entry.col) * NumRows + int'(entry.row));
+      else if (entry != 0) fail("census", model.now, $sformatf("empty CENSUS_LOG reads %08x", entry));
+    end while (entry.valid && entries.size() <= NumRows);
+  endtask
+
+  // Drops, stops and restarts, the census log and its interrupts, and a whole census sweep.
+  task automatic test_census_control();
+    localparam int Dwell = 300;
+    localparam int Threshold = 1;
+    tb_config_t setup = base_config(50, 4, 50);
+    status_reg_t status;
+    logic [ApbDataW-1:0] value;
+    logic [ApbDataW-1:0] masks_before;
+    logic [NumRows-1:0] golden;
+    int rows[$];
+    int crowd[$];
+    int single[$];
+    int entries[$];
+    int first_col;
+    int next_col;
+    int pixel_p;
+    int pixel_q;
+    int pixel_r;
+    int pixel_s;
+    longint enable_cycle;
+    longint moved;
+    longint previous;
+    longint updates_before;
+    longint captures_before;
+    int steps;
+    bit wrapped;
+
+    u_serdes.set_ready(100, 4);
+    setup.census_dwell = Dwell;
+    setup.census_threshold = Threshold;
+    setup.irq_enable = 8'h06;
+    program_config(setup);
+    wait_live();
+    u_matrix.census_adopt = 1'b1;
+    apb_write(IrqStatusAddr, 32'h0000_00FF);
+
+    // SWEEP WITH EQUAL LATCHES
+    // Nothing changes the golden mask here, so the sweep captures every column and updates none.
+    updates_before = u_matrix.chain_updates;
+    captures_before = captures_seen;
+    cycles(4000);
+    if (u_matrix.chain_updates != updates_before || captures_seen - captures_before < NumCols)
+      fail("chain", model.now, $sformatf(
+           "%0d updates and %0d captures in 4,000 cycles with the latches equal to the golden mask",
+           u_matrix.chain_updates - updates_before,
+           captures_seen - captures_before
+           ));
+
+    while (rows.size() < 26) begin
+      int row = rng.below(NumRows);
+      if (!(row inside {rows})) rows.push_back(row);
+    end
+    pixel_p = rows[0];
+    pixel_q = rows[1];
+    pixel_r = rows[2];
+    pixel_s = rows[3];
+    crowd = rows[6:25];
+
+    // DROPS AND A STOP DURING THE DWELL
+    // Pixel P is counted once before the stop. The 20 crowd hits meet a queue of 8, and the stop
+    // discards the 8 waiting ones.
+    census_switch(1'b1);
+    apb_read(StatusAddr, status);
+    first_col = int'(status.census_col);
+    if (status.census_drops != 0)
+      fail("census", model.now, $sformatf("%0d census drops right after the enable", status.census_drops));
+    single.push_back(pixel_p);
+    census_send(first_col, single, 2);
+    cycles(BinCycles * 115);
+    census_send(first_col, crowd, 2);
+    expect_census(12, first_col, "20 hits against a queue of 8");
+    census_switch(1'b0);
+    expect_census(20, first_col, "stop with 8 hits waiting");
+
+    // RESTART ON THE SAME COLUMN
+    // The count of P restarts, so its second hit leaves it at the threshold. Q goes over it.
+    census_switch(1'b1);
+    enable_cycle = model.now;
+    expect_census(0, first_col, "enable after a stop");
+    single = {pixel_p, pixel_q, pixel_q};
+    census_send(first_col, single, 2);
+    census_wait_move(first_col, enable_cycle + BinCycles * (Dwell + 140), moved);
+    if (moved >= 0 && moved < enable_cycle + BinCycles * Dwell - 16)
+      fail("census", model.now, $sformatf(
+           "dwell of column %0d ended %0d cycles after the enable, the dwell is %0d bins",
+           first_col,
+           moved - enable_cycle,
+           Dwell
+           ));
+    next_col = (first_col + 1) % NumCols;
+    previous = moved;
+
+    // LOG, INTERRUPT AND GOLDEN MASK
+    apb_read(IrqStatusAddr, value);
+    if (!value[1]) fail("irq", model.now, $sformatf("IRQ_STATUS %02x with a census log entry", value));
+    apb_write(IrqStatusAddr, 32'h0000_0002);
+    apb_read(IrqStatusAddr, value);
+    if (!value[1])
+      fail("irq", model.now, "census_log cleared while the census log still holds an entry");
+    census_drain_log(entries);
+    if (entries.size() != 1 || entries[0] != first_col * NumRows + pixel_q)
+      fail("census", model.now, $sformatf(
+           "census log holds %p, expected column %0d row %0d only", entries, first_col, pixel_q));
+    apb_write(IrqStatusAddr, 32'h0000_0002);
+    expect_reg(IrqStatusAddr, 32'h0, "census_log cleared with the log empty");
+    expect_irq("census_log cleared");
+    census_column(first_col, golden);
+    if (golden != NumRows'(1) << pixel_q)
+      fail("census", model.now, $sformatf(
+           "column %0d masks %0d pixels, row %0d alone expected (P is row %0d)",
+           first_col,
+           $countones(golden),
+           pixel_q,
+           pixel_p
+           ));
+    model.set_golden(first_col, pixel_q, 1'b1);
+    expect_reg(counter_addr(CntCensusMask), 32'd1, "census masks after the first column");
+    if (u_matrix.census_masked.size() != 1)
+      fail("census", model.now, $sformatf(
+           "%0d latches masked by the census, 1 expected", u_matrix.census_masked.size()));
+
+    // STOP WHILE THE QUEUE EMPTIES AFTER THE DWELL
+    // S goes over the threshold early. R's two hits arrive 25 bins before the dwell ends and wait
+    // some 80 bins past it, and the stop falls in that wait, so no pixel may be masked.
+    single = {pixel_s, pixel_s};
+    census_send(next_col, single, 2);
+    until_cycle(previous + BinCycles * (Dwell - 25));
+    single = {pixel_r, pixel_r};
+    census_send(next_col, single, 2);
+    until_cycle(previous + BinCycles * (Dwell + 40));
+    census_switch(1'b0);
+    expect_census(2, next_col, "stop while the queue empties");
+    cycles(BinCycles * 150);
+    census_column(next_col, golden);
+    if (golden != '0)
+      fail("census", model.now, $sformatf(
+           "column %0d masks %0d pixels after a stop in the wait for the queue",
+           next_col,
+           $countones(golden)
+           ));
+    expect_reg(counter_addr(CntCensusMask), 32'd1, "census masks after the stop in the wait");
+
+    // SATURATED DROPS
+    // 320 hits in 200 bins, which the queue of 8 cannot take, and no pixel may be masked.
+    census_settings(Dwell, 255);
+    census_switch(1'b1);
+    expect_census(0, next_col, "enable after a stop in the wait");
+    rows.delete();
+    for (int i = 0; i < 320; i++) rows.push_back(i % NumRows);
+    census_send(next_col, rows, 5);
+    expect_census(255, next_col, "320 hits against a queue of 8");
+    census_switch(1'b0);
+    expect_census(255, next_col, "stop with the drops saturated");
+
+    // LOG OVERFLOW
+    // Threshold 0 and forty single hits, eight at a time so that the queue never drops one. The
+    // hits are 45 bins old on arrival, so each group is checked 64 bins later.
+    census_settings(400, 0);
+    census_switch(1'b1);
+    enable_cycle = model.now;
+    read_counter(CntCensusMask, masks_before);
+    rows.delete();
+    for (int i = 0; i < 40; i++) rows.push_back((pixel_r + 3 + 5 * i) % NumRows);
+    for (int group = 0; group < 5; group++) begin
+      census_send(next_col, rows[8*group:8*group+7], 2, 45);
+      cycles(BinCycles * 70);
+    end
+    expect_census(0, next_col, "forty hits in groups of eight");
+    census_wait_move(next_col, enable_cycle + BinCycles * (400 + 140), moved);
+    cycles(200);
+    census_drain_log(entries);
+    read_counter(CntCensusMask, value);
+    apb_read(StatusAddr, status);
+    census_column(next_col, golden);
+    for (int i = 0; i < 40; i++) model.set_golden(next_col, rows[i], 1'b1);
+    $display("  census log: %0d pixels masked, %0d logged, overflow %0d", value - masks_before,
+             entries.size(), status.census_overflow);
+    if (value - masks_before != 40 || $countones(golden) != 40)
+      fail("census", model.now, $sformatf(
+           "%0d census masks counted and %0d pixels masked, 40 expected",
+           value - masks_before,
+           $countones(golden)
+           ));
+    foreach (entries[i])
+      if (entries[i] / NumRows != next_col || !golden[entries[i]%NumRows])
+        fail("census", model.now, $sformatf(
+             "log entry column %0d row %0d was not masked", entries[i] / NumRows, entries[i] % NumRows
+             ));
+    if (status.census_overflow != (entries.size() < value - masks_before))
+      fail("census", model.now, $sformatf(
+           "STATUS.census_overflow %0d with %0d masks and %0d log entries",
+           status.census_overflow,
+           value - masks_before,
+           entries.size()
+           ));
+    apb_read(IrqStatusAddr, value);
+    if (value[2] != status.census_overflow)
+      fail("irq", model.now, $sformatf(
+           "IRQ_STATUS %02x with STATUS.census_overflow %0d", value, status.census_overflow));
+    expect_irq("census overflow");
+    census_switch(1'b0);
+
+    // A WHOLE SWEEP
+    // Four-bin dwells with no hits. Every move goes to the next column and no dwell is short.
+    census_settings(4, 255);
+    census_switch(1'b1);
+    previous = current();
+    steps = 0;
+    wrapped = 1'b0;
+    begin
+      int col;
+      longint limit = current() + 400_000;
+      apb_read(StatusAddr, status);
+      col = int'(status.census_col);
+      while (steps <= NumCols && current() < limit) begin
+        longint sample = current();
+        apb_read(StatusAddr, status);
+        if (int'(status.census_col) == col) continue;
+        if (int'(status.census_col) != (col + 1) % NumCols)
+          fail("census", model.now, $sformatf(
+               "census moved from column %0d to %0d", col, status.census_col));
+        if (steps > 0 && sample - previous < BinCycles * 4 - 4)
+          fail("census", model.now, $sformatf(
+               "column %0d watched for at most %0d cycles, the dwell is 4 bins",
+               col,
+               sample - previous
+               ));
+        wrapped |= status.census_col == 0;
+        col = int'(status.census_col);
+        previous = sample;
+        steps++;
+      end
+      if (steps <= NumCols || !wrapped)
+        fail("census", model.now, $sformatf(
+             "%0d census moves seen, the sweep %s column 255", steps, wrapped ? "passed" : "never passed"));
+    end
+    census_switch(1'b0);
+    expect_reg(counter_addr(CntCensusMask), 32'd41, "census masks after the sweep");
+    drain();
+  endtask
+
+  // NO ROOM FOR AN ACCEPT
+  localparam int DerandWords = 2048;
+
+  // Takes the event of the last accept_i edge out of the model. The edge keeps its number, but no
+  // frame and no accept count are due for it.
+  function automatic void expect_room_veto();
+    tb_event e;
+    if (model.pending.size() == 0 || model.pending[$].accept_cycle != model.last_accept_cycle) begin
+      fail("stimulus", model.now, "the vetoed accept_i edge did not reach the model");
+      return;
+    end
+    e = model.pending.pop_back();
+    model.accepts--;
+    model.counted_accepts--;
+    expected_vetoes++;
+  endfunction
+
+  task automatic expect_level(int entries_low, int entries_high, int words_low, int words_high,
+                              string what);
+    level_reg_t level;
+    apb_read(LevelAddr, level);
+    $display("  %s: LEVEL shows %0d queue entries and %0d derandomizer words", what,
+             level.queue_entries, level.derand_words);
+    if (level.queue_entries < entries_low || level.queue_entries > entries_high ||
+        level.derand_words < words_low || level.derand_words > words_high)
+      fail("status", model.now, $sformatf(
+           "%s: LEVEL shows %0d entries and %0d words, expected %0d to %0d and %0d to %0d",
+           what,
+           level.queue_entries,
+           level.derand_words,
+           entries_low,
+           entries_high,
+           words_low,
+           words_high
+           ));
+  endtask
+
+  task automatic test_no_room();
+    longint end_abs;
+    longint at;
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    program_config(base_config(50, 8, 50));
+    expected_vetoes = 0;
+    wait_live();
+
+    // QUEUE ENTRY UNTIL THE SEAL
+    // With the link stopped, one event keeps its entry until E leaves the horizon, and its frame then
+    // waits in the derandomizer. The link may hold the first frame word behind the marker.
+    u_matrix.quiet();
+    cycles(BinCycles * (Horizon + 4));
+    u_serdes.stall(1_000_000);
+    end_abs = model.abs_bin + 6;
+    at = model.cycle_of(end_abs + 1, 0);
+    for (int i = 0; i < 12; i++)
+      void'(send(rng.below(NumCols), rng.below(NumRows), end_abs - i % 4, rng.below(64), at + 3 * i));
+    plan_accept_in_bin(end_abs + model.latency, 2);
+    until_bin(end_abs + 100);
+    expect_level(1, 1, 0, 15, "E 100 bins old");
+    until_bin(end_abs + Horizon + 5);
+    expect_level(0, 0, 14, 15, "E past the horizon");
+    u_serdes.stall(0);
+    while (!model.idle()) @(negedge clk);
+    expect_level(0, 0, 0, 0, "after the frame");
+
+    // FULL DERANDOMIZER
+    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    u_serdes.stall(1_000_000);
+    for (int i = 0; i < 12; i++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      for (int k = 0; k < 3; k++)
+        plan_accept_in_bin(cluster_abs + 2 + 2 * k + model.latency, rng.below(BinCycles));
+      cycles(BinCycles * rng.range(12, 20));
+    end
+    cycles(4000);
+    while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
+
+    // QUEUE, SKIP RECORDS AND SPARE RECORDS
+    // A burst fills the queue and the 16 records, and each sync with one accept after it takes a
+    // spare record, with a repeat of it behind.
+    burst_size = 36;
+    plan_burst(current());
+    wait_triggers_done();
+    cycles(40);
+    for (int round = 0; round < 16; round++) begin
+      sync_pulse();
+      cycles(SyncMargin);
+      burst_size = 2;
+      plan_burst(current());
+      wait_triggers_done();
+      cycles(SyncMargin);
+    end
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "queue and records full");
+
+    // NO ROOM
+    // Every edge from here is vetoed but numbered: after a sync, after a vetoed edge, and after a
+    // second sync.
+    sync_pulse();
+    cycles(SyncMargin);
+    pulse_accept_in();
+    expect_room_veto();
+    cycles(8);
+    pulse_accept_in();
+    expect_room_veto();
+    cycles(SyncMargin);
+    check_vetoes("edges without room");
+    sync_pulse();
+    cycles(SyncMargin);
+    pulse_accept_in();
+    expect_room_veto();
+    cycles(SyncMargin);
+    check_vetoes("edge without room after a sync");
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "after the vetoed edges");
+
+    // ROOM AGAIN
+    u_serdes.stall(0);
+    while (model.pending.size() > 0) @(negedge clk);
+    plan_accept(current() + 1);
+    drain();
+  endtask
