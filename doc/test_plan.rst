@@ -58,9 +58,15 @@ first data slot must hold a frame word. Pad words must be zero and are dropped. 
   in bin, then column, then arrival order.
 - Every flag the model requires is present, and no flag is set without a possible cause.
 - The trailer hit count matches, and bits at and above W are zero.
+- The trailer of a frame that is not skipped leaves on the link only after E has reached age 128, unless a
+  sync came after its accept.
 - A skipped frame has no hits, all W truncated bits and no late bit. A frame with the window-unknown flag
   appears only once 16 skipped events are unsent. It repeats the window of the youngest event held, which
   is the last event before it in the frame order whose window is known (a queued event or a skip record).
+
+The testbench builds and reads port, frame and register words through the design's packages. At the start
+of every test it therefore packs each of these words with known field values and compares the result, the
+register addresses, the counter offsets and the reset values with the numbers of the specification.
 
 ``dv/top/check_link.py`` decodes every block from the flipped words with reedsolo, compares the result with
 the sent data, and compares the sent parity with reedsolo's encoding. It also compares 4,096 GF(2^8)
@@ -86,6 +92,7 @@ The testbench also checks at the ports:
 - ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.
+- The chain strobes, ``cfg_col_o`` and ``cfg_data_o`` are low in reset.
 - After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
   frames and skipped accepts agree with the model.
 
@@ -227,6 +234,24 @@ Test                     Stimulus                                               
 ``accept_order``         accepts 8 cycles before to 8 cycles after a sync, then 16   order left free
                          cycles before to 16 cycles after a write of L and W, each
                          offset once with L and W raised and once with them lowered
+``quarantine_limit``     syncs with the late limit at 90 and at 30, the limit        quarantine of the
+                         changed after each sync, three hits in every bin around     larger of the late
+                         the first live bin, and windows that end 20 and 2 bins      limit and 50 bins
+                         before it and 1, 3 and 10 bins after it
+``mode_echo``            L = 25, the change to slave mode written with a             echo of the last
+                         coincidence in flight and one ``accept_i`` edge 2, 10, 17,  master accept
+                         18, 19 or 30 cycles after ``accept_o`` rose, then a slave
+                         accept
+``census_control``       a quiet sweep, census drops against the 8-entry queue,      census stop and
+                         stops during the dwell and in the wait for the queue,       restart, drops,
+                         restarts, the log interrupt with an entry held, 320 hits    log and sweep
+                         that saturate the drops, hits waiting at a sync and in its
+                         quarantine, 40 pixels masked at threshold 0 without
+                         reading the log, and 257 dwells of 4 bins
+``no_room``              one event with the link stopped and ``LEVEL`` read before   seal, ``LEVEL``, no
+                         and after its seal, then the queue, the skip records and    room for an accept
+                         the 16 spare records filled through 16 syncs, and three
+                         ``accept_i`` edges with no room
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest

@@ -17,6 +17,143 @@
            "chain column select %h or data %h high in reset", cfg_col, cfg_to_matrix));
   end
 
+  // FIELD LAYOUTS
+  // The testbench builds and reads port, frame and register words through the design packages, so
+  // every field is placed here once by hand at the bit positions of the specification.
+  function automatic void layout_expect(string what, logic [31:0] built, logic [31:0] expected);
+    if (built !== expected)
+      fail("layout", 0, $sformatf("%s packs as %08x, the specification gives %08x", what, built,
+                                  expected));
+  endfunction
+
+  initial begin
+    port_hit_t port = '0;
+    header0_t head0 = '0;
+    header1_t head1 = '0;
+    hit_word_t hit_word = '0;
+    trailer_t trailer = '0;
+    ctrl_reg_t ctrl = '0;
+    trigger_reg_t trigger = '0;
+    coinc_reg_t coinc = '0;
+    throttle_reg_t throttle = '0;
+    census_reg_t census = '0;
+    status_reg_t status = '0;
+    level_reg_t level = '0;
+    ecc_double_reg_t location = '0;
+    mask_select_reg_t select = '0;
+    census_log_reg_t entry = '0;
+    logic [11:0] addresses[$];
+    counter_e counters[14] = '{
+        CntHitStored, CntHitOverflow, CntHitLate, CntHitMasked, CntColReload, CntLatchMismatch,
+        CntEccCorrected, CntEccUncorrectable, CntCensusMask, CntAccept, CntVeto, CntSkipped,
+        CntFrame, CntTmr
+    };
+    logic [11:0] expected_addresses[$] = '{
+        12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h014, 12'h040, 12'h080, 12'h084,
+        12'h088, 12'h08C, 12'h0A0, 12'h0C0, 12'h0C4, 12'h0C8, 12'h100, 12'h128, 12'h134
+    };
+
+    // region port, column 5, row 8, Gray bin 8, ToT 6
+    port.col = 5'h13;
+    port.row = 8'hA5;
+    port.bin_gray = 8'h3C;
+    port.tot = 6'h2B;
+    layout_expect("region hit", 32'(port), (32'h13 << 22) | (32'hA5 << 14) | (32'h3C << 6) | 32'h2B);
+
+    // frame words
+    head0.kind = WordHeader;
+    head0.chip_id = 8'hC3;
+    head0.event_num = 16'hBEEF;
+    layout_expect("header 0", head0, 32'h4000_0000 | (32'hC3 << 21) | (32'hBEEF << 5));
+    head1.kind = WordHeader;
+    head1.second = 1'b1;
+    head1.end_bin = 8'h9A;
+    head1.window = 4'h7;
+    layout_expect("header 1", head1, 32'h6000_0000 | (32'h9A << 21) | (32'h7 << 17));
+    hit_word.kind = WordHit;
+    hit_word.col = 8'hE1;
+    hit_word.row = 8'h5C;
+    hit_word.bin = 8'h81;
+    hit_word.tot = 6'h15;
+    layout_expect("hit word", hit_word,
+                  32'h8000_0000 | (32'hE1 << 22) | (32'h5C << 14) | (32'h81 << 6) | 32'h15);
+    trailer.kind = WordTrailer;
+    trailer.hit_count = 12'hA53;
+    trailer.truncated = 8'h81;
+    trailer.late = 8'h42;
+    trailer.window_unknown = 1'b1;
+    layout_expect("trailer", trailer,
+                  32'hC000_0000 | (32'hA53 << 18) | (32'h81 << 10) | (32'h42 << 2) | 32'h1);
+    trailer = '0;
+    trailer.skipped = 1'b1;
+    layout_expect("trailer skipped bit", trailer, 32'h2);
+    layout_expect("link marker", LinkMarker, 32'h5A5A_A5A5);
+    layout_expect("pad word", PadWord, 32'h0);
+
+    // register fields
+    ctrl.layer_enable = 16'h8001;
+    ctrl.throttle_enable = 1'b1;
+    ctrl.mode = 1'b1;
+    layout_expect("CTRL", ctrl, 32'h8001_0009);
+    ctrl = '0;
+    ctrl.census_enable = 1'b1;
+    layout_expect("CTRL census_enable", ctrl, 32'h4);
+    ctrl = '0;
+    ctrl.sweep_enable = 1'b1;
+    layout_expect("CTRL sweep_enable", ctrl, 32'h2);
+    trigger.late_limit = 7'h7F;
+    trigger.window = 4'hF;
+    trigger.latency = 7'h7F;
+    layout_expect("TRIGGER", trigger, 32'h007F_0F7F);
+    coinc.dead_time = 10'h3FF;
+    coinc.layers = 3'h7;
+    coinc.stretch = 6'h3F;
+    layout_expect("COINC", coinc, 32'h03FF_073F);
+    throttle.count = 8'hC8;
+    throttle.interval = 16'h0FA0;
+    layout_expect("THROTTLE", throttle, 32'h00C8_0FA0);
+    census.threshold = 8'h14;
+    census.dwell = 16'h1388;
+    layout_expect("CENSUS", census, 32'h0014_1388);
+    status.census_drops = 8'hFF;
+    status.census_col = 8'h01;
+    status.census_overflow = 1'b1;
+    status.busy = 1'b1;
+    layout_expect("STATUS", status, 32'h00FF_0105);
+    status = '0;
+    status.init_done = 1'b1;
+    layout_expect("STATUS init_done", status, 32'h2);
+    level.queue_entries = 5'h1F;
+    level.derand_words = 12'hFFF;
+    layout_expect("LEVEL", level, 32'h001F_0FFF);
+    location.region = 3'h7;
+    location.word = 8'hFF;
+    layout_expect("ECC_DOUBLE", location, 32'h0000_07FF);
+    select.region = 3'h5;
+    select.word = 8'h3A;
+    layout_expect("MASK_SELECT", select, 32'h0000_053A);
+    entry.valid = 1'b1;
+    entry.col = 8'hAB;
+    entry.row = 8'hCD;
+    layout_expect("CENSUS_LOG", entry, 32'h0001_ABCD);
+
+    // addresses and reset values
+    addresses = '{
+        CtrlAddr, TriggerAddr, CoincAddr, ThrottleAddr, CensusAddr, IrqEnableAddr, ColMaskAddr,
+        StatusAddr, LevelAddr, EccDoubleAddr, IrqStatusAddr, ThrottledAddr, MaskSelectAddr,
+        MaskDataAddr, CensusLogAddr, CntHitStoredAddr, CntVetoAddr, CntTmrAddr
+    };
+    foreach (addresses[i])
+      layout_expect($sformatf("address %0d", i), 32'(addresses[i]), 32'(expected_addresses[i]));
+    foreach (counters[i])
+      layout_expect(counters[i].name(), 32'(counter_addr(counters[i])), 32'h100 + 32'(4 * i));
+    layout_expect("CTRL reset", CtrlReset, 32'hFFFF_0002);
+    layout_expect("TRIGGER reset", TriggerReset, 32'h0032_0432);
+    layout_expect("COINC reset", CoincReset, 32'h0010_0308);
+    layout_expect("THROTTLE reset", ThrottleReset, 32'h00C8_0FA0);
+    layout_expect("CENSUS reset", CensusReset, 32'h0014_1388);
+  end
+
   // QUARANTINE AFTER A SYNC
   // The late limit at the sync sets the quarantine, 90 bins in the first round and 50 in the second,
   // and the limit is changed after the sync to show that the quarantine keeps its value. Windows end
@@ -338,6 +475,21 @@
     expect_census(255, next_col, "320 hits against a queue of 8");
     census_switch(1'b0);
     expect_census(255, next_col, "stop with the drops saturated");
+
+    // DROPS AT A SYNC
+    // Three hits wait when the sync comes and two arrive in the quarantine after it.
+    census_switch(1'b1);
+    expect_census(0, next_col, "enable before a sync");
+    single = {pixel_p, pixel_q, pixel_s};
+    census_send(next_col, single, 2);
+    sync_pulse();
+    single = {pixel_p, pixel_r};
+    census_send(next_col, single, 2);
+    cycles(BinCycles * 120);
+    expect_census(5, next_col, "three hits waiting at a sync and two in its quarantine");
+    census_switch(1'b0);
+    expect_census(5, next_col, "stop after the sync");
+    wait_live();
 
     // LOG OVERFLOW
     // Threshold 0 and forty single hits, eight at a time so that the queue never drops one. The
