@@ -644,17 +644,26 @@
     expect_level(0, 0, 0, 0, "after the frame");
 
     // FULL DERANDOMIZER
-    u_matrix.set_traffic(10.0e6, 40, 0.0, 0.0);
+    // Eight windows over each of three clusters give some 6,000 hit words, so the derandomizer fills
+    // before any of these events can be sealed, and nothing leaves it from then on.
     u_serdes.stall(1_000_000);
-    for (int i = 0; i < 12; i++) begin
+    for (int i = 0; i < 3; i++) begin
       longint cluster_abs = model.abs_bin;
       u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
-      for (int k = 0; k < 3; k++)
-        plan_accept_in_bin(cluster_abs + 2 + 2 * k + model.latency, rng.below(BinCycles));
-      cycles(BinCycles * rng.range(12, 20));
+      for (int k = 0; k < model.window; k++)
+        plan_accept_in_bin(cluster_abs + k + model.latency, 4);
+      cycles(BinCycles * 10);
     end
-    cycles(4000);
     while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
+    begin
+      level_reg_t level;
+      longint limit = current() + 20000;
+      do begin
+        cycles(100);
+        apb_read(LevelAddr, level);
+      end while (level.derand_words != DerandWords && current() < limit);
+    end
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "derandomizer full");
 
     // QUEUE, SKIP RECORDS AND SPARE RECORDS
     // A burst fills the queue and the 16 records, and each sync with one accept after it takes a
