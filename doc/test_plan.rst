@@ -349,3 +349,10 @@ Limits of the testbench
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
 - Directed hits bypass the row-priority order of the matrix.
+- The census log depth is not specified, so ``census_control`` only checks that the overflow flag and its
+  interrupt agree with the number of census masks and the entries the log returns.
+- The link may take one frame word from the derandomizer while its marker waits for ``link_ready_i``, so
+  ``no_room`` accepts a ``LEVEL.derand_words`` one below the words written.
+- Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
+  saturation, a trailer hit count above 4,095 (the buffers hold 2,048 hits), a master-mode accept due
+  without room, and a census stop while a column is being masked.
