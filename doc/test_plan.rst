@@ -244,7 +244,8 @@ Test                     Stimulus                                               
                          accept
 ``census_control``       a quiet sweep, census drops against the 8-entry queue,      census stop and
                          stops during the dwell and in the wait for the queue,       restart, drops,
-                         restarts, the log interrupt with an entry held, 320 hits    log and sweep
+                         restarts, hits of a masked pixel, the log interrupt with
+                         an entry held, 320 hits    log and sweep
                          that saturate the drops, hits waiting at a sync and in its
                          quarantine, 40 pixels masked at threshold 0 without
                          reading the log, and 257 dwells of 4 bins
@@ -252,6 +253,8 @@ Test                     Stimulus                                               
                          and after its seal, then the queue, the skip records and    room for an accept
                          the 16 spare records filled through 16 syncs, and three
                          ``accept_i`` edges with no room
+``late_overlap``         L = 40, three windows over one bin and a hit of that bin    late flag in every
+                         at list-write age 60, three rounds                          frame of the bin
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest

@@ -6,6 +6,7 @@
       "mode_echo": test_mode_echo();
       "census_control": test_census_control();
       "no_room": test_no_room();
+      "late_overlap": test_late_overlap();
       default: found = 1'b0;
     endcase
   endtask
@@ -480,6 +481,14 @@
     // Three hits wait when the sync comes and two arrive in the quarantine after it.
     census_switch(1'b1);
     expect_census(0, next_col, "enable before a sync");
+
+    // Hits of a pixel masked in the golden mask never reach the census queue.
+    mask_pixel(next_col, pixel_q, 1'b1);
+    single.delete();
+    repeat (20) single.push_back(pixel_q);
+    census_send(next_col, single, 2);
+    expect_census(0, next_col, "20 hits of a masked pixel");
+    mask_pixel(next_col, pixel_q, 1'b0);
     single = {pixel_p, pixel_q, pixel_s};
     census_send(next_col, single, 2);
     sync_pulse();
@@ -706,5 +715,34 @@
     u_serdes.stall(0);
     while (model.pending.size() > 0) @(negedge clk);
     plan_accept(current() + 1);
+    drain();
+  endtask
+
+  // LATE HIT IN OVERLAPPING WINDOWS
+  // Three windows hold bin b, and a hit of b arrives at list-write age 60, after all three closed and
+  // before any was sealed, so every one of the three frames must flag b late.
+  task automatic test_late_overlap();
+    u_serdes.set_ready(100, 2);
+    program_config(base_config(40, 4, 50));
+    wait_live();
+    for (int round = 0; round < 3; round++) begin
+      longint b = model.abs_bin + 4;
+      longint late_before = model.late_bins;
+      plan_accept_in_bin(b + model.latency, 1);
+      plan_accept_in_bin(b + 1 + model.latency, 3);
+      plan_accept_in_bin(b + 3 + model.latency, 5);
+      for (int i = 0; i < 4; i++)
+        void'(send(rng.below(NumCols), rng.below(NumRows), b - i % 2, rng.below(64),
+                   model.cycle_of(b + 1, 0) + 3 * i));
+      void'(send(rng.below(NumCols), rng.below(NumRows), b, rng.below(64),
+                 model.cycle_of(b + 60, 2 + round) - CapLatency));
+      until_bin(b + Horizon + 40);
+      if (model.late_bins - late_before != 3)
+        fail("stimulus", model.now, $sformatf(
+             "%0d late bins in the three frames over bin %0d, 3 expected",
+             model.late_bins - late_before,
+             b & 8'hFF
+             ));
+    end
     drain();
   endtask
