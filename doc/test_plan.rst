@@ -244,11 +244,11 @@ Test                     Stimulus                                               
                          accept
 ``census_control``       a quiet sweep, census drops against the 8-entry queue,      census stop and
                          stops during the dwell and in the wait for the queue,       restart, drops,
-                         restarts, hits of a masked pixel, the log interrupt with
-                         an entry held, 320 hits    log and sweep
-                         that saturate the drops, hits waiting at a sync and in its
-                         quarantine, 40 pixels masked at threshold 0 without
-                         reading the log, and 257 dwells of 4 bins
+                         restarts, hits of a masked pixel, the log interrupt with    log and sweep
+                         an entry held, 320 hits that saturate the drops, hits
+                         waiting at a sync and in its quarantine, 40 pixels masked
+                         at threshold 0 without reading the log, and 257 dwells of
+                         4 bins
 ``no_room``              one event with the link stopped and ``LEVEL`` read before   seal, ``LEVEL``, no
                          and after its seal, then the queue, the skip records and    room for an accept
                          the 16 spare records filled through 16 syncs, and three
