@@ -235,9 +235,10 @@ Test                     Stimulus                                               
                          cycles before to 16 cycles after a write of L and W, each
                          offset once with L and W raised and once with them lowered
 ``quarantine_limit``     syncs with the late limit at 90 and at 30, the limit        quarantine of the
-                         changed after each sync, three hits in every bin around     larger of the late
-                         the first live bin, and windows that end 20 and 2 bins      limit and 50 bins
-                         before it and 1, 3 and 10 bins after it
+                         changed after each sync, then a reset with the limit        larger of the late
+                         written at 90 before the ports open, three hits in every    limit and 50 bins
+                         bin around the first live bin, and windows that end 20
+                         and 2 bins before it and 1, 3 and 10 bins after it
 ``mode_echo``            L = 25, the change to slave mode written with a             echo of the last
                          coincidence in flight and one ``accept_i`` edge 2, 10, 17,  master accept
                          18, 19 or 30 cycles after ``accept_o`` rose, then a slave

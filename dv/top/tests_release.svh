@@ -155,10 +155,35 @@
     layout_expect("CENSUS reset", CensusReset, 32'h0014_1388);
   end
 
-  // QUARANTINE AFTER A SYNC
+  // QUARANTINE AFTER A SYNC AND AFTER A RESET
+  // Windows end 20 and 2 bins before the first live bin and 1, 3 and 10 bins after it, and every bin
+  // around it carries hits. Counted from base_abs, this loses 10 window bins, and one more or two
+  // fewer where the start of the count is known only to a bin.
+  task automatic quarantine_windows(longint base_abs, int quarantine, int lost_low);
+    int ends[5] = '{quarantine - 20, quarantine - 2, quarantine + 1, quarantine + 3, quarantine + 10};
+    longint lost_before = model.lost_bins;
+    if (model.quarantine != quarantine)
+      fail("stimulus", model.now, $sformatf(
+           "model quarantine %0d bins, %0d intended", model.quarantine, quarantine));
+    foreach (ends[i]) plan_accept_in_bin(base_abs + ends[i] + model.latency, 3);
+    for (int since = quarantine - 25; since <= quarantine + 12; since++) begin
+      until_bin(base_abs + since);
+      for (int i = 0; i < 3; i++)
+      void'(send(rng.below(NumCols), rng.below(NumRows), base_abs + since, rng.below(64),
+                 current() + 2 + 2 * i, 1'b0));
+    end
+    until_bin(base_abs + quarantine + 10 + model.latency + Horizon + 20);
+    if (model.lost_bins - lost_before < lost_low || model.lost_bins - lost_before > 10)
+      fail("stimulus", model.now, $sformatf(
+           "%0d window bins lost to the quarantine, %0d to 10 planned",
+           model.lost_bins - lost_before,
+           lost_low
+           ));
+  endtask
+
   // The late limit at the sync sets the quarantine, 90 bins in the first round and 50 in the second,
-  // and the limit is changed after the sync to show that the quarantine keeps its value. Windows end
-  // around the first live bin, and every bin of the quarantine carries hits.
+  // and the limit is changed after the sync to show that the quarantine keeps its value. After the
+  // reset the limit is written before the ports open.
   task automatic test_quarantine_limit();
     int limits[2] = '{90, 30};
     int changed[2] = '{40, 100};
@@ -167,34 +192,23 @@
     program_config(base_config(50, 4, limits[0]));
     wait_live();
     foreach (limits[round]) begin
-      int quarantine = limits[round] > DeliveryLimit ? limits[round] : DeliveryLimit;
-      int ends[5] = '{quarantine - 20, quarantine - 2, quarantine + 1, quarantine + 3, quarantine + 10};
       longint sync_abs;
-      longint lost_before;
       set_trigger(50, 4, limits[round]);
       cycles(200);
       sync_pulse();
       sync_abs = model.abs_bin;
-      if (model.quarantine != quarantine)
-        fail("stimulus", model.now, $sformatf(
-             "model quarantine %0d bins, %0d intended", model.quarantine, quarantine));
       set_trigger(50, 4, changed[round]);
-      lost_before = model.lost_bins;
-      foreach (ends[i]) plan_accept_in_bin(sync_abs + ends[i] + model.latency, 3);
-
-      // three hits per bin from 25 bins before the first live bin to 12 after it
-      for (int since = quarantine - 25; since <= quarantine + 12; since++) begin
-        until_bin(sync_abs + since);
-        for (int i = 0; i < 3; i++)
-        void'(send(rng.below(NumCols), rng.below(NumRows), sync_abs + since, rng.below(64),
-                   current() + 2 + 2 * i, 1'b0));
-      end
-      until_bin(sync_abs + quarantine + 10 + model.latency + Horizon + 20);
-      // Bins since the sync below the quarantine are lost: four, four, then two of the third window.
-      if (model.lost_bins - lost_before != 10)
-        fail("stimulus", model.now, $sformatf(
-             "%0d window bins lost to the quarantine, 10 planned", model.lost_bins - lost_before));
+      quarantine_windows(sync_abs, limits[round] > DeliveryLimit ? limits[round] : DeliveryLimit,
+                         10);
     end
+
+    while (!model.idle()) @(negedge clk);
+    reset_chip(10);
+    program_config(base_config(50, 4, 90));
+    if (model.ports_open)
+      fail("stimulus", model.now, "the ports opened before the late limit was written");
+    wait_open();
+    quarantine_windows(model.base_high, 90, 8);
     drain();
   endtask
 
