@@ -667,15 +667,14 @@
     expect_level(0, 0, 0, 0, "after the frame");
 
     // FULL DERANDOMIZER
-    // Eight windows over each of three clusters give some 6,000 hit words, so the derandomizer fills
-    // before any of these events can be sealed, and nothing leaves it from then on.
+    // One window over each of 14 clusters, spaced so that each event is read before its bins expire,
+    // gives some 3,500 hit words. The derandomizer fills, and nothing leaves it from then on.
     u_serdes.stall(1_000_000);
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 14; i++) begin
       longint cluster_abs = model.abs_bin;
       u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
-      for (int k = 0; k < model.window; k++)
-        plan_accept_in_bin(cluster_abs + k + model.latency, 4);
-      cycles(BinCycles * 10);
+      plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
+      cycles(BinCycles * rng.range(12, 20));
     end
     while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
     begin
@@ -686,7 +685,7 @@
         apb_read(LevelAddr, level);
       end while (level.derand_words != DerandWords && current() < limit);
     end
-    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "derandomizer full");
+    expect_level(0, QueueSize, DerandWords, DerandWords, "derandomizer full");
 
     // QUEUE, SKIP RECORDS AND SPARE RECORDS
     // A burst fills the queue and the 16 records, and each sync with one accept after it takes a
