@@ -667,14 +667,15 @@
     expect_level(0, 0, 0, 0, "after the frame");
 
     // FULL DERANDOMIZER
-    // One window over each of 14 clusters, spaced so that each event is read before its bins expire,
-    // gives some 3,500 hit words. The derandomizer fills, and nothing leaves it from then on.
+    // One window over each of 11 clusters gives some 2,800 hit words. A 250-hit event takes about 450
+    // cycles to read, so the clusters come 60 bins apart to let each be read before its bins expire.
+    // The derandomizer fills, and nothing leaves it from then on.
     u_serdes.stall(1_000_000);
-    for (int i = 0; i < 14; i++) begin
+    for (int i = 0; i < 11; i++) begin
       longint cluster_abs = model.abs_bin;
       u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
       plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
-      cycles(BinCycles * rng.range(12, 20));
+      cycles(BinCycles * 60);
     end
     while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
     begin
