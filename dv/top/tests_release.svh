@@ -157,8 +157,8 @@
 
   // QUARANTINE AFTER A SYNC AND AFTER A RESET
   // Windows end 20 and 2 bins before the first live bin and 1, 3 and 10 bins after it, and every bin
-  // around it carries hits. Counted from base_abs, this loses 10 window bins, and one more or two
-  // fewer where the start of the count is known only to a bin.
+  // around it carries hits. Counted from base_abs, this loses 10 window bins, or as few as 7 where the
+  // start of the count is known only to two bins and the model leaves those bins open.
   task automatic quarantine_windows(longint base_abs, int quarantine, int lost_low);
     int ends[5] = '{quarantine - 20, quarantine - 2, quarantine + 1, quarantine + 3, quarantine + 10};
     longint lost_before = model.lost_bins;
@@ -208,7 +208,7 @@
     if (model.ports_open)
       fail("stimulus", model.now, "the ports opened before the late limit was written");
     wait_open();
-    quarantine_windows(model.base_high, 90, 8);
+    quarantine_windows(model.base_high, 90, 7);
     drain();
   endtask
 
@@ -750,7 +750,8 @@
                    model.cycle_of(b + 1, 0) + 3 * i));
       void'(send(rng.below(NumCols), rng.below(NumRows), b, rng.below(64),
                  model.cycle_of(b + 60, 2 + round) - CapLatency));
-      until_bin(b + Horizon + 40);
+      until_bin(b + Horizon + 10);
+      while (model.pending.size() > 0) @(negedge clk);
       if (model.late_bins - late_before != 3)
         fail("stimulus", model.now, $sformatf(
              "%0d late bins in the three frames over bin %0d, 3 expected",
