@@ -618,6 +618,25 @@
     expected_vetoes++;
   endfunction
 
+  // One accept_i edge, with CNT_VETO read before and after it. A vetoed edge leaves the model, and
+  // it is an error unless the test expects no room.
+  task automatic room_accept(bit no_room, string what);
+    logic [ApbDataW-1:0] veto_before;
+    logic [ApbDataW-1:0] veto_after;
+    read_counter(CntVeto, veto_before);
+    pulse_accept_in();
+    cycles(16);
+    read_counter(CntVeto, veto_after);
+    if (veto_after != veto_before) begin
+      expect_room_veto();
+      if (!no_room)
+        fail("trigger", model.now, $sformatf(
+             "%s: accept_i edge vetoed, the queue and the records should still have room", what));
+    end else if (no_room) begin
+      fail("trigger", model.now, $sformatf("%s: accept_i edge taken with no room left", what));
+    end
+  endtask
+
   task automatic expect_level(int entries_low, int entries_high, int words_low, int words_high,
                               string what);
     level_reg_t level;
@@ -689,18 +708,14 @@
     expect_level(0, QueueSize, DerandWords, DerandWords, "derandomizer full");
 
     // QUEUE, SKIP RECORDS AND SPARE RECORDS
-    // A burst fills the queue and the 16 records, and each sync with one accept after it takes a
-    // spare record, with a repeat of it behind.
-    burst_size = 36;
-    plan_burst(current());
-    wait_triggers_done();
-    cycles(40);
+    // Accepts fill the queue and the 16 records, and each of 16 syncs with one accept after it takes
+    // a spare record, with a repeat of it behind.
+    for (int i = 0; i < 36; i++) room_accept(1'b0, $sformatf("accept %0d of the fill", i + 1));
     for (int round = 0; round < 16; round++) begin
       sync_pulse();
       cycles(SyncMargin);
-      burst_size = 2;
-      plan_burst(current());
-      wait_triggers_done();
+      room_accept(1'b0, $sformatf("first accept after sync %0d", round + 1));
+      room_accept(1'b0, $sformatf("second accept after sync %0d", round + 1));
       cycles(SyncMargin);
     end
     expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "queue and records full");
@@ -710,19 +725,14 @@
     // second sync.
     sync_pulse();
     cycles(SyncMargin);
-    pulse_accept_in();
-    expect_room_veto();
-    cycles(8);
-    pulse_accept_in();
-    expect_room_veto();
+    room_accept(1'b1, "first accept after sync 17");
+    room_accept(1'b1, "second accept after sync 17");
     cycles(SyncMargin);
-    check_vetoes("edges without room");
     sync_pulse();
     cycles(SyncMargin);
-    pulse_accept_in();
-    expect_room_veto();
+    room_accept(1'b1, "first accept after sync 18");
     cycles(SyncMargin);
-    check_vetoes("edge without room after a sync");
+    check_vetoes("edges without room");
     expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "after the vetoed edges");
 
     // ROOM AGAIN
