@@ -252,8 +252,9 @@ Test                     Stimulus                                               
                          4 bins
 ``no_room``              one event with the link stopped and ``LEVEL`` read before   seal, ``LEVEL``, no
                          and after its seal, then the queue, the skip records and    room for an accept
-                         the 16 spare records filled through 16 syncs, and three
-                         ``accept_i`` edges with no room
+                         the 16 spare records filled through 16 syncs, and four
+                         ``accept_i`` edges with no room, ``CNT_VETO`` read around
+                         every edge
 ``late_overlap``         L = 40, three windows over one bin and a hit of that bin    late flag in every
                          at list-write age 60, three rounds                          frame of the bin
 =======================  ==========================================================  =====================

@@ -709,20 +709,20 @@
 
     // QUEUE, SKIP RECORDS AND SPARE RECORDS
     // Accepts fill the queue and the 16 records, and each of 16 syncs with one accept after it takes
-    // a spare record, with a repeat of it behind.
+    // a spare record, with a repeat of it behind. The last spare record leaves no room, so the
+    // repeat after the 16th sync is already vetoed.
     for (int i = 0; i < 36; i++) room_accept(1'b0, $sformatf("accept %0d of the fill", i + 1));
     for (int round = 0; round < 16; round++) begin
       sync_pulse();
       cycles(SyncMargin);
       room_accept(1'b0, $sformatf("first accept after sync %0d", round + 1));
-      room_accept(1'b0, $sformatf("second accept after sync %0d", round + 1));
+      room_accept(round == 15, $sformatf("second accept after sync %0d", round + 1));
       cycles(SyncMargin);
     end
     expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "queue and records full");
 
     // NO ROOM
-    // Every edge from here is vetoed but numbered: after a sync, after a vetoed edge, and after a
-    // second sync.
+    // Every edge from here is vetoed but numbered, after a sync and after a vetoed edge.
     sync_pulse();
     cycles(SyncMargin);
     room_accept(1'b1, "first accept after sync 17");
