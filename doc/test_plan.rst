@@ -58,9 +58,15 @@ first data slot must hold a frame word. Pad words must be zero and are dropped. 
   in bin, then column, then arrival order.
 - Every flag the model requires is present, and no flag is set without a possible cause.
 - The trailer hit count matches, and bits at and above W are zero.
+- The trailer of a frame that is not skipped leaves on the link only after E has reached age 128, unless a
+  sync came after its accept.
 - A skipped frame has no hits, all W truncated bits and no late bit. A frame with the window-unknown flag
   appears only once 16 skipped events are unsent. It repeats the window of the youngest event held, which
   is the last event before it in the frame order whose window is known (a queued event or a skip record).
+
+The testbench builds and reads port, frame and register words through the design's packages. At the start
+of every test it therefore packs each of these words with known field values and compares the result, the
+register addresses, the counter offsets and the reset values with the numbers of the specification.
 
 The link checker decodes every block from the flipped words with reedsolo, compares the result with
 the sent data, and compares the sent parity with reedsolo's encoding. It also compares 4,096 GF(2^8)
@@ -86,6 +92,7 @@ The testbench also checks at the ports:
 - ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.
+- The chain strobes, ``cfg_col_o`` and ``cfg_data_o`` are low in reset.
 - After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
   frames and skipped accepts agree with the model.
 
@@ -256,6 +263,29 @@ Test                     Stimulus                                               
                          and after a coincidence, master to slave near and after a
                          coincidence with coincidences and accept_i echoes while it
                          waits
+``quarantine_limit``     syncs with the late limit at 90 and at 30, the limit        quarantine of the
+                         changed after each sync, then a reset with the limit        larger of the late
+                         written at 90 before the ports open, three hits in every    limit and 50 bins
+                         bin around the first live bin, and windows that end 20
+                         and 2 bins before it and 1, 3 and 10 bins after it
+``mode_echo``            L = 25, the change to slave mode written with a             echo of the last
+                         coincidence in flight and one ``accept_i`` edge 2, 10, 17,  master accept
+                         18, 19 or 30 cycles after ``accept_o`` rose, then a slave
+                         accept
+``census_control``       a quiet sweep, census drops against the 8-entry queue,      census stop and
+                         stops during the dwell and in the wait for the queue,       restart, drops,
+                         restarts, hits of a masked pixel, the log interrupt with    log and sweep
+                         an entry held, 320 hits that saturate the drops, hits
+                         waiting at a sync and in its quarantine, 40 pixels masked
+                         at threshold 0 without reading the log, and 257 dwells of
+                         4 bins
+``no_room``              one event with the link stopped and ``LEVEL`` read before   seal, ``LEVEL``, no
+                         and after its seal, then the queue, the skip records and    room for an accept
+                         the 16 spare records filled through 16 syncs, and four
+                         ``accept_i`` edges with no room, ``CNT_VETO`` read around
+                         every edge
+``late_overlap``         L = 40, three windows over one bin and a hit of that bin    late flag in every
+                         at list-write age 60, three rounds                          frame of the bin
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -355,3 +385,13 @@ Limits of the testbench
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
 - Directed hits bypass the row-priority order of the matrix.
+- The census log depth is not specified, so ``census_control`` only checks that the overflow flag and its
+  interrupt agree with the number of census masks and the entries the log returns.
+- When the 16th spare record is taken, the interface specification lets the next accept repeat that
+  event (Events and frames, Queue) but also gives no room once the queue and all 32 records are in use.
+  ``no_room`` expects the veto, which the design gives.
+- The link may take one frame word from the derandomizer while its marker waits for ``link_ready_i``, so
+  ``no_room`` accepts a ``LEVEL.derand_words`` one below the words written.
+- Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
+  saturation, a trailer hit count above 4,095 (the buffers hold 2,048 hits), a master-mode accept due
+  without room, and a census stop while a column is being masked.
