@@ -175,8 +175,8 @@ The repeats of an event continue its numbering, so a skipped event becomes a rep
 vetoed ``accept_i`` edge have come since the youngest event held was accepted, and that event has fewer
 than 65,535 repeats. Otherwise it takes one of 16 spare records, with its own event number, E and W, and
 becomes the youngest event held.
-While the queue holds 16 events and all 32 records are in use, there is no room, and accepts are vetoed
-(see Triggers) until a record or an entry is freed.
+While the queue holds 16 events and all 32 records are in use, there is no room. Every accept is then
+vetoed (see Triggers), even one that would otherwise be a repeat, until a record or an entry is freed.
 
 Every accept yields exactly one frame, and frames leave in accept order. The event number of every frame
 is the number after that of the previous accept or vetoed ``accept_i`` edge, and the first of them after a

@@ -345,6 +345,8 @@ Census log
 ----------
 
 A read of ``CENSUS_LOG`` returns the oldest entry and removes it from the log. An empty log reads as 0.
+The log holds 16 entries. A pixel masked while the log is full is masked but not logged, and sets
+``STATUS.census_overflow``, which stays set until reset.
 
 =====  ===========  =====================================
 Bits   Field        Meaning

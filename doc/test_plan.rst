@@ -385,11 +385,10 @@ Limits of the testbench
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
 - Directed hits bypass the row-priority order of the matrix.
-- The census log depth is not specified, so ``census_control`` only checks that the overflow flag and its
-  interrupt agree with the number of census masks and the entries the log returns.
-- When the 16th spare record is taken, the interface specification lets the next accept repeat that
-  event (Events and frames, Queue) but also gives no room once the queue and all 32 records are in use.
-  ``no_room`` expects the veto, which the design gives.
+- ``census_control`` checks that the overflow flag and its interrupt agree with the number of census
+  masks and the entries the log returns, but not the log depth of 16 entries.
+- Once the queue and all 32 records are in use, ``no_room`` expects every accept to be vetoed, even one
+  that could repeat the event of the last spare record (Events and frames, Queue).
 - The link may take one frame word from the derandomizer while its marker waits for ``link_ready_i``, so
   ``no_room`` accepts a ``LEVEL.derand_words`` one below the words written.
 - Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
