@@ -145,17 +145,21 @@ and the rest from the flow's reports, and prints one row per unit.
 | `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
-`plt_buf` was laid out twice at full size and missed both times. Each run was on the RTL before the change
-that takes the late flag of the expiring slot from a local copy, which moved its worst path before
-placement from +327 ps to +698 ps. In the second run the clock-tree step added 694 hold buffers, mostly at
-the hit SRAM's data pins, and after global routing (no overflow) the worst slack over both corners was
--1 ps setup (-1.4 ps in all) and +31 ps hold. Detailed routing left 20,386 violations after its first
-pass (36 minutes, 18.2 GB peak on 5 threads), most of them end-of-line keep-out on M2, and was stopped in
-its second pass to free the machine. The first run had been stopped at 60 % of the first pass. The other
-units (`plt_trig`, `plt_match`, `plt_mask`) have not been laid out with the final RTL. The `plt_timebase`,
-`plt_frame` and `plt_ctl` rows are of the final RTL, with every net routed, and the RTL of `plt_cap` has
-not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the triplication
-check also passes, with all 369 configuration bits kept apart.
+`plt_buf` was laid out twice at full size and missed both times, on the RTL before the change that takes
+the late flag of the expiring slot from a local copy, which moved its worst path before placement from
++327 ps to +698 ps. In the second run the clock-tree step added about 1,170 hold buffers in two repair
+passes, in chains from the input ports (`append_i`, `walk_req_i`, `tb_i`), and 148 of them drive the hit
+SRAM's data pins. After global routing (no overflow) the worst slack over both corners was -1 ps setup
+(-1.4 ps in all), from `tb_i` into the next pointers through 18 of those buffers, and +31 ps hold.
+Detailed routing left 20,386 violations after its first pass (36 minutes, 18.2 GB peak on 5 threads), 74 %
+of them on M2, and was stopped in its second pass to free the machine. `plt_ctl` showed the same mix in
+its first pass (4,470 violations, 74 % on M2) and ended with none, so the router had not failed. The first
+run had been stopped at 60 % of the first pass.
+
+`plt_match` has not been laid out with the final RTL. It is larger than `plt_buf`, and one layout at a
+time left no room for it. The other rows are of the final RTL, with every net routed, and the RTL of
+`plt_cap` has not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the
+triplication check also passes, with all 369 configuration bits kept apart.
 
 ### Netlist tests
 
@@ -185,7 +189,8 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,147 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Layout is incomplete, as the section above says. Release 1.0 waits for it.
+- `plt_match` has not been laid out with the final RTL, as the section above says. Release 1.0 waits for
+  it.
 - The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
   global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
   its last timing change (`make pnr PNR_UNIT=plt_buf`).
@@ -193,6 +198,12 @@ that is not run, with its reason.
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
 - `syn/constraint.sdc` sets no clock uncertainty, so the slack figures carry no margin for jitter.
+- `syn/constraint.sdc` times the ports of a unit from the ideal edge at `clk_i`, while the unit's own
+  clock tree reaches its flops about 400 to 450 ps later at WC. A unit layout therefore takes the insertion
+  delay as setup margin on its input paths, and the clock-tree step pays it back with hold buffers on them
+  (1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, about 1,170 in `plt_buf`). Paths across
+  unit boundaries must be timed again on the assembled block. Taking the port delays from a clock pin of
+  each unit's tree would remove most of these buffers, but every unit would have to be laid out again.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
   k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
   of 1 to 8 as the trigger unit sends them. Their simulation twins (`make unit-proofs`) cover longer runs.
