@@ -147,9 +147,8 @@ and the rest from the flow's reports, and prints one row per unit.
 
 `plt_buf` was laid out twice at full size and missed both times, on the RTL before the change that takes
 the late flag of the expiring slot from a local copy, which moved its worst path before placement from
-+327 ps to +698 ps. In the second run the clock-tree step added about 1,170 hold buffers in two repair
-passes, in chains from the input ports (`append_i`, `walk_req_i`, `tb_i`), and 148 of them drive the hit
-SRAM's data pins. After global routing (no overflow) the worst slack over both corners was -1 ps setup
++327 ps to +698 ps. In the second run the clock-tree step added 694 hold buffers, in chains from the input
+ports (`append_i`, `walk_req_i`, `tb_i`) into the flops and the hit SRAM's data pins. After global routing (no overflow) the worst slack over both corners was -1 ps setup
 (-1.4 ps in all), from `tb_i` into the next pointers through 18 of those buffers, and +31 ps hold.
 Detailed routing left 20,386 violations after its first pass (36 minutes, 18.2 GB peak on 5 threads), 74 %
 of them on M2, and was stopped in its second pass to free the machine. `plt_ctl` showed the same mix in
@@ -201,7 +200,7 @@ that is not run, with its reason.
 - `syn/constraint.sdc` times the ports of a unit from the ideal edge at `clk_i`, while the unit's own
   clock tree reaches its flops about 400 to 450 ps later at WC. A unit layout therefore takes the insertion
   delay as setup margin on its input paths, and the clock-tree step pays it back with hold buffers on them
-  (1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, about 1,170 in `plt_buf`). Paths across
+  (1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, 694 in `plt_buf`). Paths across
   unit boundaries must be timed again on the assembled block. Taking the port delays from a clock pin of
   each unit's tree would remove most of these buffers, but every unit would have to be laid out again.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
