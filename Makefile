@@ -216,11 +216,13 @@ pnr: flow-home
 # NETLIST TESTS
 # The netlist of make synth runs with our own models of the RAM macros. gate-x starts it from
 # unknown state in Icarus on the stock ASAP7 cell models. gate-test runs the smoke test under tb_top
-# in Verilator, once as it is and once with an upset in one copy of a configuration bit. That run
-# must end with exactly one error, the TMR correction that the counter check does not expect.
+# and random_traffic under tb_top in Verilator, and smoke again with an upset in one copy of a
+# configuration bit. That run must end with exactly one error, the TMR correction that the counter
+# check does not expect.
 GATE_DIR     := $(abspath $(BUILD))/gate
 GATE_NETLIST ?= $(SYN_DIR)/plt_top/results/asap7/plt_top/base/1_2_yosys.v
 GATE_UPSET   ?= 1000
+GATE_TESTS   ?= smoke random_traffic
 CELL_DIR      = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS   = $(wildcard $(CELL_DIR)/*RVT*.v) $(CELL_DIR)/empty.v
 CELL_LIBS     = $(foreach family,AO INVBUF OA SEQ SIMPLE,\
@@ -281,14 +283,17 @@ $(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/top/*.sv dv/t
 	  || { tail -20 $(GATE_DIR)/build.log; exit 1; }
 
 gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
-	@args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' dv/top/tests.txt); \
-	cd $(GATE_DIR); \
-	if ./sim $(SIMFLAGS) +test=smoke $$args > smoke.log 2>&1 \
-	   && $(PYTHON) $(CURDIR)/dv/top/check_link.py smoke.link >> smoke.log 2>&1; then \
-	  echo "PASS gate smoke"; \
-	else \
-	  echo "FAIL gate smoke (see $(GATE_DIR)/smoke.log)"; tail -5 smoke.log; exit 1; \
-	fi; \
+	@cd $(GATE_DIR); \
+	for test in $(GATE_TESTS); do \
+	  args=$$(awk -v test=$$test '$$1 == test {sub(/#.*/, ""); $$1 = ""; print}' $(CURDIR)/dv/top/tests.txt); \
+	  if ./sim $(SIMFLAGS) +test=$$test $$args > $$test.log 2>&1 \
+	     && $(PYTHON) $(CURDIR)/dv/top/check_link.py $$test.link >> $$test.log 2>&1; then \
+	    echo "PASS gate $$test"; \
+	  else \
+	    echo "FAIL gate $$test (see $(GATE_DIR)/$$test.log)"; tail -5 $$test.log; exit 1; \
+	  fi; \
+	done; \
+	args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' $(CURDIR)/dv/top/tests.txt); \
 	./sim $(SIMFLAGS) +test=smoke $$args +gate_upset=$(GATE_UPSET) > smoke_upset.log 2>&1; \
 	if grep -q '^  gate upset: copy 1' smoke_upset.log \
 	   && [ "$$(grep -c '^ERROR' smoke_upset.log)" -eq 1 ] \
