@@ -21,6 +21,7 @@ module tb_matrix
 
   localparam longint RepairLimit = 3200;  // 8 us
   localparam longint ReadoutLimit = 400;  // 1 us
+  localparam int ClusterRegionLimit = 160;  // hits of one cluster per region
   localparam longint StepLimit = 200;  // cycles a sweep step may take
   localparam int ChainShifts = NumRows / ChainW;
   localparam real CyclesPerSecond = 400.0e6;
@@ -65,7 +66,7 @@ module tb_matrix
   real late_fraction;
   real idle_fraction;
   real upset_rate;  // per cycle
-  // Wide enough that no region gets more hits than it can deliver within 1 us.
+  // Wide enough that a cluster away from the chip edge needs three or four regions.
   real cluster_spread_col = 32.0;
   real cluster_spread_row = 16.0;
   hot_pixel_t hot[$];
@@ -112,6 +113,7 @@ module tb_matrix
   longint directed_late;
   longint readout_worst;
   longint readout_slow;
+  longint clusters_limited;
 
   initial begin
     rng = new(1);
@@ -287,7 +289,9 @@ module tb_matrix
   function automatic void make_cluster(int size, int center_col, int center_row, real spread_col,
                                        real spread_row);
     bit taken[int];
+    int in_region[NumRegions] = '{default: 0};
     int tries = 0;
+    bit limited = 1'b0;
     while (taken.size() < size && tries < 20 * size) begin
       int col = center_col + int'($floor(spread_col * rng.gaussian() + 0.5));
       int row = center_row + int'($floor(spread_row * rng.gaussian() + 0.5));
@@ -296,9 +300,19 @@ module tb_matrix
               col * NumRows + row
           ))
         continue;
+
+      // Draws into a region that holds the limit are repeated like off-chip draws. Without the limit a
+      // wide cluster at the chip edge puts about 200 hits into the edge region, more than its port
+      // can deliver within 1 us.
+      if (in_region[col/RegionCols] >= ClusterRegionLimit) begin
+        limited = 1'b1;
+        continue;
+      end
+      in_region[col/RegionCols]++;
       taken[col*NumRows+row] = 1'b1;
       fire(col, row, int'(gray_last), cycle + rng.below(BinCycles - bin_phase), 1'b1);
     end
+    if (limited) clusters_limited++;
   endfunction
 
   function automatic int pick(int region);
@@ -475,8 +489,9 @@ module tb_matrix
     $display(
         "  matrix: %0d hits fired, %0d suppressed by latches, %0d delivered, %0d held back past the late limit",
         generated, suppressed, delivered, delayed_late);
-    $display("  readout: worst delay %0d cycles, %0d hits later than 1 us without being held back",
-             readout_worst, readout_slow);
+    $display(
+        "  readout: worst delay %0d cycles, %0d hits later than 1 us without being held back, %0d clusters held to %0d hits per region",
+        readout_worst, readout_slow, clusters_limited, ClusterRegionLimit);
     $display("  latches: %0d upsets injected, %0d repaired (worst %0d cycles), %0d chain updates",
              upsets_injected, upsets_repaired, repair_worst, chain_updates);
   endfunction
