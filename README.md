@@ -81,8 +81,8 @@ requirements.
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (L = 50, W = 4), `target1_mid` (L = 75, W = 6) and `target1_l100_w8`, with accepts on `accept_i` | `make top` |
-| 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,306 hits, L = 100, W = 8) and `target1_master_mid` (3,047 hits, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
-| 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,303 of 1,303 hits, 1 of 288 window bins flagged truncated (no hit missing) | `make top-burst_l100_w8` |
+| 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,306 hits, L = 100, W = 8) and `target1_master_mid` (3,058 hits, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
+| 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,292 of 1,294 hits (99.85 %), 1 of 288 window bins flagged truncated and both missing hits in it, all 64 hold entries in use | `make top-burst_l100_w8` |
 | 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 8,538 master accepts, L from 25 to 100 | `make unit-trig` |
 | 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 655 of 655 noisy pixels masked, 0 of 64,881 quiet pixels masked, all 256 columns over three sweeps (dwell 2,500 bins, threshold 1), about 6 minutes | `make target3-full` |
 | 3, first 64 columns (in CI) | as above | 166 of 166 noisy pixels masked, 0 of 64,881 quiet pixels masked | `make unit-mask` |
@@ -93,7 +93,7 @@ requirements.
 |---|---|---|---|
 | Accept to last body word, event with no hits, L = 100, W = 8 | at most 100 cycles, no hold entry | 79 cycles, no hold entry | `make top-extract_timing` |
 | Accept to last body word, event with a 300-hit cluster in its oldest bin, L = 100, W = 8 | | 504 cycles | `make top-extract_timing` |
-| Peak hold entries in use over the eight regions in `target1_l100_w8` | | 17 of 64 (8 per region) | `make top-target1_l100_w8` |
+| Peak hold entries in use over the eight regions in `target1_l100_w8` | | 18 of 64 (8 per region) | `make top-target1_l100_w8` |
 | Walker, quiet region | | 1.00 cycles per empty stream, status beat 2 cycles after the request, 1.00 hits per cycle, no idle cycle between queued streams | `make unit-buf` |
 
 | Check | Result | Make target |
