@@ -325,4 +325,7 @@ Limits of the testbench
   intervals. After an interval write the model is open until the probe column has found the new phase.
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
+- The census queue is bounded, not modelled. A hit counts toward a required census mask only if fewer than
+  8 earlier hits of its column can still wait in the queue, so pixels hit by a cluster in the watched
+  column are mostly left open.
 - Directed hits bypass the row-priority order of the matrix.

@@ -1105,6 +1105,7 @@
     int col;
     int row;
     longint bin_abs;
+    longint arrival_bin;  // bin count at the transfer
     longint cycle;
   } census_hit_t;
 
@@ -1139,6 +1140,7 @@
           item.row = int'(hit[r].row);
           item.bin_abs = model.abs_bin -
               (((model.bin - int'(gray_decode(hit[r].bin_gray)) + 8) & 8'hFF) - 8);
+          item.arrival_bin = model.abs_bin;
           item.cycle = model.now;
           census_hits.push_back(item);
         end
@@ -1217,6 +1219,19 @@
       if (bin_abs <= end_abs && bin_abs > end_abs - model.window) return 1'b1;
     end
     return 1'b0;
+  endfunction
+
+  // A hit is sure to enter the census queue only if fewer than 8 earlier hits of its column can still
+  // be waiting, each until its own bin is 109 bins old. Covered hits wait as well. Two bins of margin
+  // cover the check of one entry per cycle and the list-write delay.
+  function automatic bit census_room(int index);
+    localparam int QueueEntries = 8;
+    localparam int CheckAge = 109;
+    longint oldest = census_hits[index].arrival_bin - CheckAge - 2;
+    int waiting = 0;
+    for (int i = index - 1; i >= 0 && census_hits[i].arrival_bin >= oldest; i--)
+      if (census_hits[i].col == census_hits[index].col && census_hits[i].bin_abs >= oldest) waiting++;
+    return waiting < QueueEntries;
   endfunction
 
   // Judges every watched column. A pixel with more than the threshold of hits that were surely counted
@@ -1309,7 +1324,7 @@
         census_hit_t h = census_hits[i];
         if (h.col != col || census_covered(h.bin_abs)) continue;
         if (h.cycle >= may_from && h.cycle <= end_late + 16) may[h.row]++;
-        if (h.cycle >= sure_from && h.cycle <= sure_to) sure[h.row]++;
+        if (h.cycle >= sure_from && h.cycle <= sure_to && census_room(i)) sure[h.row]++;
       end
       for (int row = 0; row < NumRows; row++) begin
         int key = col * NumRows + row;
