@@ -105,8 +105,8 @@ requirements.
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
 99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
-gives 12,388 of 12,388 in-window hits in its 197 frames on the rebuilt extraction path, with no bin
-flagged, at most 25 of 64 hold entries in use and all 354 link blocks decoded.
+gives 12,383 of 12,383 in-window hits in its 197 frames on the rebuilt extraction path, with no bin
+flagged, at most 22 of 64 hold entries in use and all 355 link blocks decoded.
 Coverage is Verilator line coverage, which counts the branches of `if` and `case` but does not instrument
 continuous assignments, so the figure overstates how much combinational logic the tests exercise.
 
