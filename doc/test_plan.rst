@@ -298,8 +298,8 @@ Every test passes, and no disagreement between the design and the specification 
 
 The target-1 runs in the suite are short. Each holds 900 to 2,800 in-window hits, which cannot resolve
 99.9% on its own. We therefore also ran ``target1_long``, which is ``target1_l100_w8`` with ``+seed=121
-+length=4000000 +cycles=6000000`` (10 ms of chip time, 14 minutes). All 12,388 in-window hits of its 197
-frames were in the frames, and the link checker decoded its 354 blocks. The other two settings have not
++length=4000000 +cycles=6000000`` (10 ms of chip time, 14 minutes). All 12,383 in-window hits of its 197
+frames were in the frames, and the link checker decoded its 355 blocks. The other two settings have not
 been run at that length.
 
 Limits of the testbench
