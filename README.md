@@ -196,6 +196,10 @@ that is not run, with its reason.
 - A census hit that finds the 8-entry census queue full, or whose bin is not live, is dropped and counted
   in `STATUS.census_drops`, so heavy cluster traffic in the watched column can delay the masking of a
   noisy pixel there. A shower that lies in no trigger window is counted as noise.
+- Accepts in bursts of 4 at the minimum spacing at L = 100, W = 8 use all 64 hold entries, and bins that
+  find no entry are truncated. `burst_l100_w8` puts 99.85 % of its in-window hits in frames at its own
+  seed and 99.86 % to 100 % at four other seeds, every missing hit in a truncated bin, so such bursts miss
+  the 99.9 % of target 1.
 - The trailer hit count saturates at 4,095.
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
   once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
