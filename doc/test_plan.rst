@@ -13,7 +13,9 @@ The chip is surrounded by these models:
 - The pixel matrix fires Poisson hits over the whole chip, 300-hit clusters and hot pixels. Every hit is
   stamped with the Gray bin on ``bin_gray_o`` at the time it fires. The hits of a cluster fire in one bin
   and are spread with standard deviations of 32 columns and 16 rows, so a cluster reaches three or four
-  regions and no region needs more than 1 us to deliver its share.
+  regions. Draws that fall off the chip are repeated, and so are draws into a region that already holds
+  160 hits of the cluster, so that no region needs more than 1 us to deliver its share, even for a
+  cluster at the chip edge.
 - Each region serves its waiting hits in row-priority order after a readout delay, one hit every two cycles
   at most. A small fraction of hits can be held back 51 to 140 bins, which makes them late or beyond the
   horizon.
@@ -355,8 +357,8 @@ Every test passes, and no disagreement between the design and the specification 
 
 The target-1 runs in the suite are short. Each holds 900 to 2,800 in-window hits, which cannot resolve
 99.9% on its own. We therefore also ran ``target1_long``, which is ``target1_l100_w8`` with ``+seed=121
-+length=4000000 +cycles=6000000`` (10 ms of chip time, 14 minutes). All 12,388 in-window hits of its 197
-frames were in the frames, and the link checker decoded its 354 blocks. The other two settings have not
++length=4000000 +cycles=6000000`` (10 ms of chip time, 14 minutes). All 12,383 in-window hits of its 197
+frames were in the frames, and the link checker decoded its 355 blocks. The other two settings have not
 been run at that length.
 
 Limits of the testbench
@@ -384,6 +386,9 @@ Limits of the testbench
   intervals. After an interval write the model is open until the probe column has found the new phase.
 - Whether the throttle counts the edges of masked columns is not specified, so the ``THROTTLED`` bits of
   masked columns are not compared.
+- The census queue is bounded, not modelled. A hit counts toward a required census mask only if fewer than
+  8 earlier hits of its column can still wait in the queue, so pixels hit by a cluster in the watched
+  column are mostly left open.
 - Directed hits bypass the row-priority order of the matrix.
 - ``census_control`` checks that the overflow flag and its interrupt agree with the number of census
   masks and the entries the log returns, but not the log depth of 16 entries.
