@@ -234,7 +234,7 @@ that is not run, with its reason.
   every accept follows the same one. The specification now names `accept_o`, and the design follows it.
 - Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
   saturation, a trailer hit count above 4,095, a master accept due with no room, a census stop while a
-  column is being masked, and the census log depth. The unit tests cover some of these.
+  column is being masked, and the census log depth.
 - The matrix model gives at most 160 hits of one cluster to a region, so that every hit leaves the matrix
   within the 1 us the specification assumes. A cluster at the chip edge would otherwise put about 200 hits
   into the edge region, which the testbench reports as invalid stimulus.
