@@ -71,7 +71,7 @@ which check the link code.
 | `make pnr` | layout of every unit, outside CI (`PNR_UNIT=<module>` for one) |
 | `make gate-x` | the netlist of `make synth` started from unknown state in Icarus, outside CI |
 | `make gate-cells` | the cell models made from the ASAP7 Liberty files against the stock models, for every cell type of the netlist, in Icarus, outside CI |
-| `make gate-test` | the `smoke` test under the top-level testbench on the netlist of `make synth`, plain and with one configuration copy upset, outside CI |
+| `make gate-test` | the `smoke` and `random_traffic` tests under the top-level testbench on the netlist of `make synth`, and `smoke` with one configuration copy upset, outside CI |
 
 ## Measured results
 
@@ -168,12 +168,14 @@ netlist leaves reset with every ready, valid, busy, accept, irq and chain contro
 stay known for the 426 cycles checked (9.4 minutes, 7.2 GB). On the netlist before the last control fixes
 it failed, because `cfg_data_o` was not low in reset.
 
-`make gate-test` passes on the netlist of the current RTL. The `smoke` test runs its 5,158 cycles on the
-640,000-cell netlist with no error and a link that reedsolo decodes. It is a short test (12 hits, one
-accept and one frame), so the netlist sees little traffic. With copy 1 of configuration bit 368
-upset at clock edge 1000, the copies disagree for one cycle, the only error is the one TMR correction that
-the counter check does not expect, and the link still decodes. With `VJOBS=3` the build takes 15.5
-minutes at 4.0 GB (20.5 minutes with the machine fully loaded), and each run takes 30 to 40 seconds.
+`make gate-test` passes on the netlist of the current RTL, under the current top-level testbench.
+`smoke` runs its 5,158 cycles (12 hits, one accept and one frame) with no error. `random_traffic` runs
+163,256 cycles with 8,822 hits, 13 accepts and 13 frames, and puts all 623 in-window hits in frames with
+no bin flagged. Both links decode with reedsolo. With copy 1 of configuration bit 368 upset at clock edge
+1000 in a second `smoke` run, the copies disagree for one cycle, the only error is the one TMR
+correction that the counter check does not expect, and the link still decodes. The whole target took 30
+minutes with `VJOBS=3` on a loaded machine, at most 3.9 GB in one process, of which `random_traffic`
+took about 17 minutes.
 
 The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
 `plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
