@@ -168,7 +168,7 @@ netlist leaves reset with every ready, valid, busy, accept, irq and chain contro
 stay known for the 426 cycles checked (9.4 minutes, 7.2 GB). On the netlist before the last control fixes
 it failed, because `cfg_data_o` was not low in reset.
 
-`make gate-test` passes on the netlist of the current RTL, under the current top-level testbench.
+`make gate-test` passes on the netlist of the current RTL.
 `smoke` runs its 5,158 cycles (12 hits, one accept and one frame) with no error. `random_traffic` runs
 163,256 cycles with 8,822 hits, 13 accepts and 13 frames, and puts all 623 in-window hits in frames with
 no bin flagged. Both links decode with reedsolo. With copy 1 of configuration bit 368 upset at clock edge
