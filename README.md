@@ -144,6 +144,7 @@ and the rest from the flow's reports, and prints one row per unit.
 | `plt_trig` | 25,497 | 3,671 | +706 / +55 | +1,149 / +22 | 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
 | `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
+| `plt_mask` | 55,720 placed | 12,069 | +22 / +17, worst of both corners after global routing | | 1,382 after the second routing pass | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
 `plt_buf` was laid out twice at full size and missed both times, on the RTL before the change that takes
@@ -156,6 +157,10 @@ of them on M2, and was stopped in its second pass to free the machine. `plt_ctl`
 its first pass (4,470 violations, 74 % on M2) and ended with none, so the router had not failed. The first
 run had been stopped at 60 % of the first pass.
 
+`plt_mask` was laid out once with the final RTL and stopped in detailed routing at the end of the
+working time. The clock-tree step added 5,032 hold buffers, and after global routing (no overflow) the
+worst slack over both corners was +22 ps setup and +17 ps hold. Detailed routing went from 13,550
+violations after its first pass to 1,382 after its second (68 minutes, 19.0 GB peak on 6 threads).
 `plt_match` has not been laid out with the final RTL. It is larger than `plt_buf`, and one layout at a
 time left no room for it. The other rows are of the final RTL, with every net routed, and the RTL of
 `plt_cap` has not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the
@@ -191,8 +196,8 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,147 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- `plt_match` has not been laid out with the final RTL, as the section above says. Release 1.0 waits for
-  it.
+- `plt_match` has not been laid out with the final RTL, and the `plt_mask` layout was stopped in detailed
+  routing, as the section above says. Release 1.0 waits for both.
 - The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
   global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
   its last timing change (`make pnr PNR_UNIT=plt_buf`).
@@ -203,7 +208,7 @@ that is not run, with its reason.
 - `syn/constraint.sdc` times the ports of a unit from the ideal edge at `clk_i`, while the unit's own
   clock tree reaches its flops about 400 to 450 ps later at WC. A unit layout therefore takes the insertion
   delay as setup margin on its input paths, and the clock-tree step pays it back with hold buffers on them
-  (1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, 694 in `plt_buf`). Paths across
+  (5,032 in `plt_mask`, 1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, 694 in `plt_buf`). Paths across
   unit boundaries must be timed again on the assembled block. Taking the port delays from a clock pin of
   each unit's tree would remove most of these buffers, but every unit would have to be laid out again.
 - Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
