@@ -157,8 +157,8 @@ of them on M2, and was stopped in its second pass to free the machine. `plt_ctl`
 its first pass (4,470 violations, 74 % on M2) and ended with none, so the router had not failed. The first
 run had been stopped at 60 % of the first pass.
 
-`plt_mask` was laid out once with the final RTL and stopped in detailed routing at the end of the
-working time. The clock-tree step added 5,032 hold buffers, and after global routing (no overflow) the
+`plt_mask` was laid out once with the final RTL, and the run was stopped in detailed routing before it
+finished. The clock-tree step added 5,032 hold buffers, and after global routing (no overflow) the
 worst slack over both corners was +22 ps setup and +17 ps hold. Detailed routing went from 13,550
 violations after its first pass to 1,382 after its second (68 minutes, 19.0 GB peak on 6 threads).
 `plt_match` has not been laid out with the final RTL. It is larger than `plt_buf`, and one layout at a
