@@ -144,7 +144,7 @@ and the rest from the flow's reports, and prints one row per unit.
 | `plt_trig` | 25,497 | 3,671 | +706 / +55 | +1,149 / +22 | 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
 | `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_mask` | 55,720 placed | 12,069 | +22 / +17, worst of both corners after global routing | | 1,382 after the second routing pass | `make pnr PNR_UNIT=plt_mask` (stopped) |
+| `plt_mask` | 55,720 placed | 12,069 | +22 / +17, worst of both corners after global routing | | 788 after the third routing pass | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
 `plt_buf` was laid out twice at full size and missed both times, on the RTL before the change that takes
@@ -160,7 +160,8 @@ run had been stopped at 60 % of the first pass.
 `plt_mask` was laid out once with the final RTL, and the run was stopped in detailed routing before it
 finished. The clock-tree step added 5,032 hold buffers, and after global routing (no overflow) the
 worst slack over both corners was +22 ps setup and +17 ps hold. Detailed routing went from 13,550
-violations after its first pass to 1,382 after its second (68 minutes, 19.0 GB peak on 6 threads).
+violations after its first pass to 1,382 after its second and 788 after its third (82 minutes, 19.0 GB
+peak on 6 threads).
 `plt_match` has not been laid out with the final RTL. It is larger than `plt_buf`, and one layout at a
 time left no room for it. The other rows are of the final RTL, with every net routed, and the RTL of
 `plt_cap` has not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the
