@@ -50,6 +50,7 @@ $(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
 # known issue: it runs and reports, but does not fail the target.
 TOP_LIST  ?= dv/top/tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
+test_args  = awk -v name=$(1) '$$1 == name {sub(/\#.*/, ""); $$1 = ""; print}' $(2)
 
 $(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh)
 	@mkdir -p $(BUILD)/top
@@ -59,7 +60,7 @@ $(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh)
 top: $(addprefix top-,$(TOP_TESTS))
 
 $(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/top/sim $(PYTHON)
-	@args=$$(awk -v name=$* '$$1 == name {sub(/#.*/, ""); $$1 = ""; print}' $(TOP_LIST)); \
+	@args=$$($(call test_args,$*,$(TOP_LIST))); \
 	known=$$(awk -v name=$* '$$1 == name && /# known:/' $(TOP_LIST)); \
 	cd $(BUILD)/top; \
 	if ./sim $(SIMFLAGS) +test=$* $$args > $*.log 2>&1 \
@@ -127,7 +128,7 @@ $(addprefix coverage-unit_,$(UNITS)): coverage-unit_%: $(COV_DIR)/unit/%/sim $(P
 $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PYTHON)
 	@mkdir -p $(COV_DATA)
 	@rm -f $(COV_DATA)/top_$*.*
-	@args=$$(awk -v name=$* '$$1 == name {sub(/#.*/, ""); $$1 = ""; print}' $(TOP_LIST)); \
+	@args=$$($(call test_args,$*,$(TOP_LIST))); \
 	known=$$(awk -v name=$* '$$1 == name && /# known:/' $(TOP_LIST)); \
 	cd $(COV_DIR)/top; \
 	if ./sim $(SIMFLAGS) +test=$* $$args +verilator+coverage+file+$(COV_DATA)/top_$*.dat \
@@ -285,7 +286,7 @@ $(GATE_DIR)/sim: $(GATE_NETLIST) $(GATE_DIR)/cells.v $(wildcard dv/top/*.sv dv/t
 gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
 	@cd $(GATE_DIR); \
 	for test in $(GATE_TESTS); do \
-	  args=$$(awk -v test=$$test '$$1 == test {sub(/#.*/, ""); $$1 = ""; print}' $(CURDIR)/dv/top/tests.txt); \
+	  args=$$($(call test_args,$$test,$(CURDIR)/dv/top/tests.txt)); \
 	  if ./sim $(SIMFLAGS) +test=$$test $$args > $$test.log 2>&1 \
 	     && $(PYTHON) $(CURDIR)/dv/top/check_link.py $$test.link >> $$test.log 2>&1; then \
 	    echo "PASS gate $$test"; \
@@ -293,7 +294,7 @@ gate-test: flow-home gate-cells $(GATE_DIR)/sim $(PYTHON)
 	    echo "FAIL gate $$test (see $(GATE_DIR)/$$test.log)"; tail -5 $$test.log; exit 1; \
 	  fi; \
 	done; \
-	args=$$(awk '$$1 == "smoke" {sub(/#.*/, ""); $$1 = ""; print}' $(CURDIR)/dv/top/tests.txt); \
+	args=$$($(call test_args,smoke,$(CURDIR)/dv/top/tests.txt)); \
 	./sim $(SIMFLAGS) +test=smoke $$args +gate_upset=$(GATE_UPSET) > smoke_upset.log 2>&1; \
 	if grep -q '^  gate upset: copy 1' smoke_upset.log \
 	   && [ "$$(grep -c '^ERROR' smoke_upset.log)" -eq 1 ] \
