@@ -118,6 +118,14 @@
     apb_read(MaskDataAddr, value);
   endtask
 
+  task automatic census_column(int col, output logic [NumRows-1:0] value);
+    for (int word = 0; word < 8; word++) begin
+      logic [31:0] data;
+      read_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, data);
+      value[32*word+:32] = data;
+    end
+  endtask
+
   // Directed hit of a random pixel of one region.
   task automatic send_region(int region, longint stamp_abs, longint at);
     int col = region * RegionCols + rng.below(RegionCols);
@@ -1249,16 +1257,15 @@
     int noisy_open = 0;
     int open_count = 0;
     logic [ApbDataW-1:0] value;
+    logic [NumRows-1:0] column;
 
     foreach (u_matrix.noisy[i]) noisy[u_matrix.noisy[i].col*NumRows+u_matrix.noisy[i].row] = 1'b1;
 
     // GOLDEN MASK, LOG AND LATCHES
     for (int col = 0; col < NumCols; col++) begin
       if (!census_tracked[col]) continue;
-      for (int word = 0; word < 8; word++) begin
-        read_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, value);
-        for (int i = 0; i < 32; i++) if (value[i]) masked[col*NumRows+32*word+i] = 1'b1;
-      end
+      census_column(col, column);
+      for (int row = 0; row < NumRows; row++) if (column[row]) masked[col*NumRows+row] = 1'b1;
     end
     foreach (census_logged[i]) begin
       if (logged.exists(census_logged[i]))

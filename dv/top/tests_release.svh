@@ -300,14 +300,6 @@
     until_cycle(at);
   endtask
 
-  task automatic census_column(int col, output logic [NumRows-1:0] value);
-    for (int word = 0; word < 8; word++) begin
-      logic [31:0] data;
-      read_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, data);
-      value[32*word+:32] = data;
-    end
-  endtask
-
   // Polls STATUS until the census column leaves col and gives the cycle in which that was seen.
   task automatic census_wait_move(int col, longint limit, output longint seen);
     status_reg_t status;
