@@ -9,6 +9,12 @@ export VERILOG_INCLUDE_DIRS = $(PLT_ROOT)/rtl
 export VERILOG_DEFINES      = -DSYNTHESIS
 export SDC_FILE             = $(PLT_ROOT)/syn/constraint.sdc
 
+# CLOCK TREE
+# syn/cts.tcl sets the port clock latency from the new tree and then repairs timing in place of
+# the flow's own step.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(PLT_ROOT)/syn/cts.tcl
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -4,6 +4,17 @@ set clk_period 2500
 set clk_port [get_ports clk_i]
 create_clock -name clk -period $clk_period $clk_port
 
+# The ports of a unit run are timed against a virtual clock of the same period. In the assembled
+# block the unit on the far side of a port hangs on a tree as deep as this unit's own, so the
+# clock-tree step sets this clock's source latency to the insertion delay it has just built (see
+# cts.tcl). Ports timed from the ideal clk_i edge would look 400 ps early at WC and get hold
+# buffers for it. Before the tree exists both clocks are ideal and without latency.
+create_clock -name clk_ports -period $clk_period
+
+# Margin for jitter and the tree of the assembled block, on every clock.
+set_clock_uncertainty -setup 100 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
+
 # ASYNCHRONOUS INPUTS
 # These ports enter two-flop synchronizers, and which of them exist depends on the unit. A unit
 # run takes its rst_ni from the reset synchronizer of plt_top, so there the reset is timed like
@@ -20,10 +31,10 @@ if {[dict exists $async_names [current_design]]} {
 
 # PORT DELAYS
 # The matrix, the link, the host and the neighboring units all share the chip clock.
-set_input_delay -clock clk -max 600 [all_inputs -no_clocks]
-set_input_delay -clock clk -min 50 [all_inputs -no_clocks]
-set_output_delay -clock clk -max 600 [all_outputs]
-set_output_delay -clock clk -min 50 [all_outputs]
+set_input_delay -clock clk_ports -max 600 [all_inputs -no_clocks]
+set_input_delay -clock clk_ports -min 50 [all_inputs -no_clocks]
+set_output_delay -clock clk_ports -max 600 [all_outputs]
+set_output_delay -clock clk_ports -min 50 [all_outputs]
 
 # The asynchronous inputs keep their delays but are cut at the first synchronizer flop, whose
 # metastability the second flop absorbs, so no path from them is timed.
