@@ -14,6 +14,12 @@
 `define PLT_COVER(name, prop, clk = clk_i, rst_n = rst_ni) \
   name : cover property (@(posedge clk) disable iff (!(rst_n)) (prop));
 
+// Deferred immediate assertion for combinational modules without a clock
+`define PLT_ASSERT_COMB(name, cond) \
+  always_comb begin \
+    name : assert final (cond) else $error("assertion %m failed"); \
+  end
+
 `define PLT_ASSERT_STATIC(name, cond) \
   if (!(cond)) begin : name \
     $fatal(1, "static assertion %m failed"); \
@@ -24,6 +30,7 @@
 `define PLT_ASSERT(name, prop, clk = clk_i, rst_n = rst_ni)
 `define PLT_ASSERT_KNOWN(name, sig, clk = clk_i, rst_n = rst_ni)
 `define PLT_COVER(name, prop, clk = clk_i, rst_n = rst_ni)
+`define PLT_ASSERT_COMB(name, cond)
 `define PLT_ASSERT_STATIC(name, cond)
 
 `endif

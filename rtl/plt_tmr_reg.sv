@@ -28,20 +28,14 @@ module plt_tmr_reg #(
   logic [Width-1:0] reload0;
   logic [Width-1:0] reload1;
   logic [Width-1:0] reload2;
-  logic [Width-1:0] next0;
-  logic [Width-1:0] next1;
-  logic [Width-1:0] next2;
   logic disagree;
   logic error_q;
 
-  // Single-event upsets for the testbench, forced onto this net and applied at the next edge.
-  // Voter glitches are forced the same way and last for the cycle they are forced in.
-`ifndef SYNTHESIS
-  logic [2:0][Width-1:0] upset;
-  logic [2:0][Width-1:0] voter_glitch;
-  assign upset = '0;
-  assign voter_glitch = '0;
-`endif
+  // Assertion terms
+  logic [2:0][Width-1:0] copies;
+  logic [2:0][Width-1:0] reloads;
+  logic [Width-1:0] copies_vote;
+  logic voters_steady;
 
   // VOTERS AND RELOAD
   // Each copy has its own voter and load multiplexer in an instance of its own, which synthesis
@@ -53,62 +47,42 @@ module plt_tmr_reg #(
   plt_tmr_vote #(
       .Width(Width)
   ) u_vote0 (
-      .value_i ({value2, value1, value0}),
-      .load_i  (load_i),
-      .data_i  (data_i[0]),
-`ifndef SYNTHESIS
-      .glitch_i(voter_glitch[0]),
-`endif
-      .vote_o  (vote0),
-      .next_o  (reload0)
+      .value_i({value2, value1, value0}),
+      .load_i (load_i),
+      .data_i (data_i[0]),
+      .vote_o (vote0),
+      .next_o (reload0)
   );
 
   plt_tmr_vote #(
       .Width(Width)
   ) u_vote1 (
-      .value_i ({value2, value1, value0}),
-      .load_i  (load_i),
-      .data_i  (data_i[1]),
-`ifndef SYNTHESIS
-      .glitch_i(voter_glitch[1]),
-`endif
-      .vote_o  (vote1),
-      .next_o  (reload1)
+      .value_i({value2, value1, value0}),
+      .load_i (load_i),
+      .data_i (data_i[1]),
+      .vote_o (vote1),
+      .next_o (reload1)
   );
 
   plt_tmr_vote #(
       .Width(Width)
   ) u_vote2 (
-      .value_i ({value2, value1, value0}),
-      .load_i  (load_i),
-      .data_i  (data_i[2]),
-`ifndef SYNTHESIS
-      .glitch_i(voter_glitch[2]),
-`endif
-      .vote_o  (vote2),
-      .next_o  (reload2)
+      .value_i({value2, value1, value0}),
+      .load_i (load_i),
+      .data_i (data_i[2]),
+      .vote_o (vote2),
+      .next_o (reload2)
   );
 
   assign q_o = vote0;
   assign vote_o = {vote2, vote1, vote0};
-
-  always_comb begin
-    next0 = reload0;
-    next1 = ~reload1;
-    next2 = reload2;
-`ifndef SYNTHESIS
-    next0 = next0 ^ upset[0];
-    next1 = next1 ^ upset[1];
-    next2 = next2 ^ upset[2];
-`endif
-  end
 
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy0_q <= ResetValue;
     end else begin
-      copy0_q <= next0;
+      copy0_q <= reload0;
     end
   end
 
@@ -117,7 +91,7 @@ module plt_tmr_reg #(
     if (!rst_ni) begin
       copy1_q <= ~ResetValue;
     end else begin
-      copy1_q <= next1;
+      copy1_q <= ~reload1;
     end
   end
 
@@ -126,7 +100,7 @@ module plt_tmr_reg #(
     if (!rst_ni) begin
       copy2_q <= ResetValue;
     end else begin
-      copy2_q <= next2;
+      copy2_q <= reload2;
     end
   end
 
@@ -144,25 +118,31 @@ module plt_tmr_reg #(
   assign error_o = error_q;
 
   // ASSERTIONS
-`ifndef SYNTHESIS
-  logic [Width-1:0] upset_twice;
-  logic [Width-1:0] data_vote;
-  logic quiet;
-  assign upset_twice = (upset[0] & upset[1]) | (upset[0] & upset[2]) | (upset[1] & upset[2]);
-  assign data_vote = (data_i[0] & data_i[1]) | (data_i[0] & data_i[2]) | (data_i[1] & data_i[2]);
-  assign quiet = (upset == '0) && (voter_glitch == '0);
+  // A copy upset shows as a copy that differs from the value it took at the last edge, and a
+  // disturbed voter as one whose vote is not the majority of the copies. The checks hold off only
+  // for what such an event is allowed to change.
+  function automatic logic [Width-1:0] majority(logic [2:0][Width-1:0] votes);
+    return (votes[0] & votes[1]) | (votes[0] & votes[2]) | (votes[1] & votes[2]);
+  endfunction
 
-  `PLT_ASSERT(voters_agree, voter_glitch == '0 |-> (vote0 == vote1) && (vote0 == vote2))
-  `PLT_ASSERT(corrected_in_one_cycle, $past(quiet) |-> !disagree)
-  `PLT_ASSERT(single_upset_masked, !$past(load_i) && ($past(upset_twice) == '0) && ($past
-                                   (voter_glitch) == '0) && (voter_glitch == '0) |-> $stable(q_o))
-  `PLT_ASSERT(load_takes_data, $past(load_i) && $past(quiet) |-> q_o == $past(data_i[0]))
+  assign copies = {value2, value1, value0};
+  assign reloads = {reload2, reload1, reload0};
+  assign copies_vote = majority(copies);
+  assign voters_steady = (vote0 == copies_vote) && (vote1 == copies_vote) && (vote2 == copies_vote);
+
+  `PLT_ASSERT(corrected_in_one_cycle, $past(voters_steady) && (copies == $past(reloads)
+                                      ) |-> !disagree)
+  `PLT_ASSERT(single_upset_masked, !$past(load_i) && $past(voters_steady)
+                                   && voters_steady && (majority(copies ^ $past(reloads)
+                                   ) == '0) |-> $stable(q_o))
+  `PLT_ASSERT(load_takes_data, $past(load_i) && $past(voters_steady) && voters_steady && (majority(
+                               copies ^ $past(reloads)) == '0) |-> q_o == $past(data_i[0]))
+  `PLT_ASSERT(load_takes_majority, $past(load_i) && (vote0 == copies_vote) && (copies == $past
+                                   (reloads)) |-> q_o == $past(majority(data_i)))
   `PLT_ASSERT(load_copies_agree,
-              load_i && quiet |-> (data_i[0] == data_i[1]) && (data_i[0] == data_i[2]))
-  `PLT_ASSERT(load_takes_majority, $past(load_i) && ($past(upset)
-                                   == '0) && (voter_glitch == '0) |-> q_o == $past(data_vote))
+              load_i && voters_steady |-> (data_i[0] == data_i[1]) && (data_i[0] == data_i[2]))
   `PLT_ASSERT(error_follows_disagree, error_o == $past(disagree))
   `PLT_ASSERT_KNOWN(value_known, q_o)
-`endif
+  `PLT_ASSERT_KNOWN(votes_known, vote_o)
 
 endmodule

@@ -929,15 +929,24 @@
     return bits;
   endfunction
 
-  // Flips the given bits of each copy at the next clock edge.
+  // Flips the given bits of each copy just after the next clock edge. The copy flops are forced and
+  // released at once, so they keep the flipped value until the edge after reloads them.
   task automatic upset_config(logic [2:0][CfgW-1:0] pattern);
-    tmr_upset = pattern;
 `ifdef PLT_GATE
-    $fatal(1, "upset_config forces an RTL net, the netlist test has its own upset");
+    $fatal(1, "upset_config forces RTL flops, the netlist test has its own upset");
 `else
-    force u_dut.u_ctl.u_cfg_tmr.upset = tmr_upset;
+    @(posedge clk);
+    #1;
+    tmr_upset[0] = u_dut.u_ctl.u_cfg_tmr.copy0_q ^ pattern[0];
+    tmr_upset[1] = u_dut.u_ctl.u_cfg_tmr.copy1_q ^ pattern[1];
+    tmr_upset[2] = u_dut.u_ctl.u_cfg_tmr.copy2_q ^ pattern[2];
+    force u_dut.u_ctl.u_cfg_tmr.copy0_q = tmr_upset[0];
+    force u_dut.u_ctl.u_cfg_tmr.copy1_q = tmr_upset[1];
+    force u_dut.u_ctl.u_cfg_tmr.copy2_q = tmr_upset[2];
+    release u_dut.u_ctl.u_cfg_tmr.copy0_q;
+    release u_dut.u_ctl.u_cfg_tmr.copy1_q;
+    release u_dut.u_ctl.u_cfg_tmr.copy2_q;
     @(negedge clk);
-    release u_dut.u_ctl.u_cfg_tmr.upset;
 `endif
   endtask
 

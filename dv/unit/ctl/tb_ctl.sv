@@ -328,7 +328,8 @@ module tb_ctl;
   count_event_t event_extra = '0;
   bit status_random = 0;
   int unsigned census_push_rate = 0;
-  logic [2:0][CfgW-1:0] upset_pattern;
+  logic [2:0][CfgW-1:0] upset_copies;
+  logic [2:0][CfgW-1:0] glitch_lines;  // inputs of the glitched voter
 
   int unsigned stat_transfers = 0;
   int unsigned stat_errors_expected = 0;
@@ -1182,14 +1183,24 @@ module tb_ctl;
     idle_cycles(5);
   endtask
 
+  // The copy flops are flipped just after the rising edge and released at once, so each keeps the
+  // flipped value until the next edge reloads it, as a stored upset would.
   task automatic inject_upset(logic [2:0][CfgW-1:0] pattern);
     @(negedge clk_i);
-    upset_pattern = pattern;
-    force dut.u_cfg_tmr.upset = upset_pattern;
     upset_at[cycle] = pattern;
     stat_upsets++;
+    @(posedge clk_i);
+    #1;
+    upset_copies[0] = dut.u_cfg_tmr.copy0_q ^ pattern[0];
+    upset_copies[1] = dut.u_cfg_tmr.copy1_q ^ pattern[1];
+    upset_copies[2] = dut.u_cfg_tmr.copy2_q ^ pattern[2];
+    force dut.u_cfg_tmr.copy0_q = upset_copies[0];
+    force dut.u_cfg_tmr.copy1_q = upset_copies[1];
+    force dut.u_cfg_tmr.copy2_q = upset_copies[2];
+    release dut.u_cfg_tmr.copy0_q;
+    release dut.u_cfg_tmr.copy1_q;
+    release dut.u_cfg_tmr.copy2_q;
     @(negedge clk_i);
-    release dut.u_cfg_tmr.upset;
   endtask
 
   task automatic test_tmr();
@@ -1334,7 +1345,9 @@ module tb_ctl;
 
   // A voter output is glitched in the cycle of a partial write, on bits that the write leaves
   // alone. Only that voter's copy may take the glitch, the next vote must repair it and count it,
-  // and every register must read back as written.
+  // and every register must read back as written. The glitch is forced on the three input lines of
+  // the voter, all set to the glitched vote, rather than on its output, so that the voter's own
+  // majority check still holds.
   task automatic glitch_during_write(int unsigned voter, logic [ApbAddrW-1:0] addr,
                                      logic [31:0] data, logic [3:0] strb, cfg_t pattern);
     int unsigned id;
@@ -1357,10 +1370,19 @@ module tb_ctl;
       @(negedge clk_i);
       #1;
     end
-    force dut.u_cfg_tmr.voter_glitch = glitch;
+    glitch_lines = {3{dut.u_cfg_tmr.vote_o[voter] ^ pattern}};
+    case (voter)
+      0: force dut.u_cfg_tmr.u_vote0.value_i = glitch_lines;
+      1: force dut.u_cfg_tmr.u_vote1.value_i = glitch_lines;
+      default: force dut.u_cfg_tmr.u_vote2.value_i = glitch_lines;
+    endcase
     glitch_at[cycle] = glitch;
     @(negedge clk_i);
-    release dut.u_cfg_tmr.voter_glitch;
+    case (voter)
+      0: release dut.u_cfg_tmr.u_vote0.value_i;
+      1: release dut.u_cfg_tmr.u_vote1.value_i;
+      default: release dut.u_cfg_tmr.u_vote2.value_i;
+    endcase
     #1;
     copy[0]   = dut.u_cfg_tmr.copy0_q;
     copy[1]   = ~dut.u_cfg_tmr.copy1_q;
