@@ -1,6 +1,9 @@
 // Pallet-ROC digital periphery, top level.
+`include "plt_assert.svh"
+
 module plt_top
   import plt_pkg::*;
+  import plt_reg_pkg::*;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -111,6 +114,11 @@ module plt_top
 
   count_event_t events;
   status_t status;
+
+  // Assertion terms
+  logic strobe_refused;
+  logic error_expected;
+  logic levels_busy;
 
   // RESET
   plt_rst_sync u_rst_sync (
@@ -325,5 +333,78 @@ module plt_top
       .census_log_pop_o(census_log_pop),
       .irq_o           (irq_o)
   );
+
+  // ASSERTIONS
+  // Port rules of the interface and register specifications. The chip is in reset until the
+  // synchronizer releases rst_n, so the rules are checked against that reset.
+  function automatic logic in_map(logic [ApbAddrW-1:0] addr);
+    logic in_block;
+    in_block = (addr <= IrqEnableAddr)
+        || ((addr >= ColMaskAddr) && (addr < ColMaskAddr + ApbAddrW'(4 * ColMaskCount)))
+        || ((addr >= StatusAddr) && (addr <= IrqStatusAddr))
+        || ((addr >= ThrottledAddr) && (addr < ThrottledAddr + ApbAddrW'(4 * ThrottledCount)))
+        || ((addr >= MaskSelectAddr) && (addr <= CensusLogAddr))
+        || ((addr >= CntHitStoredAddr) && (addr <= CntTmrAddr));
+    return in_block && (addr[1:0] == 2'b00);
+  endfunction
+
+  function automatic logic read_only(logic [ApbAddrW-1:0] addr);
+    return (addr inside {StatusAddr, LevelAddr, EccDoubleAddr, CensusLogAddr})
+        || ((addr >= ThrottledAddr) && (addr < ThrottledAddr + ApbAddrW'(4 * ThrottledCount)));
+  endfunction
+
+  assign strobe_refused = (paddr_i == MaskDataAddr) && (pstrb_i != 4'b1111);
+  assign error_expected = !in_map(paddr_i) || (pwrite_i && (read_only(paddr_i) || strobe_refused));
+
+  assign levels_busy = (derand_level > DerandLevelW'(DerandBusyLevel))
+      || (queue_level >= QueueLevelW'(QueueBusyLevel));
+
+  // Reset
+  `PLT_ASSERT(ports_closed_in_reset, !rst_n |-> (hit_ready_o == '0) && !pready_o && !link_valid_o,
+              clk_i, 1'b1)
+  `PLT_ASSERT(chain_strobes_low_in_reset,
+              !rst_n |-> (cfg_capture_o == '0) && (cfg_shift_o == '0) && (cfg_update_o == '0),
+              clk_i, 1'b1)
+  `PLT_ASSERT(chain_data_low_in_reset, !rst_n |-> (cfg_col_o == '0) && (cfg_data_o == '0), clk_i,
+              1'b1)
+  `PLT_ASSERT(regions_closed_until_mask, !init_done |-> hit_ready_o == '0, clk_i, rst_n)
+
+  // Link
+  `PLT_ASSERT(link_held, link_valid_o && !link_ready_i |=> link_valid_o, clk_i, rst_n)
+  `PLT_ASSERT(link_data_held, link_valid_o && !link_ready_i |=> $stable(link_data_o), clk_i, rst_n)
+  `PLT_ASSERT(link_rises_at_slot, $rose(link_valid_o) |-> tb.word_tick, clk_i, rst_n)
+  `PLT_ASSERT(link_low_after_transfer,
+              link_valid_o && link_ready_i |=> !link_valid_o || tb.word_tick, clk_i, rst_n)
+  `PLT_ASSERT(link_one_word_per_slot, $rose(link_valid_o) |=> !$rose(link_valid_o)
+                                      [* WordCycles - 1], clk_i, rst_n)
+
+  // Tower
+  `PLT_ASSERT(accept_pulse, $rose(accept_o) |-> accept_o [* AcceptPulseCycles] ##1 !accept_o,
+              clk_i, rst_n)
+  `PLT_ASSERT(busy_from_levels, busy_o == $past(levels_busy), clk_i, rst_n)
+
+  // Host
+  `PLT_ASSERT(pready_in_access, pready_o |-> psel_i && penable_i, clk_i, rst_n)
+  `PLT_ASSERT(pslverr_with_pready, pslverr_o |-> pready_o, clk_i, rst_n)
+  `PLT_ASSERT(register_without_wait,
+              psel_i && !penable_i && (paddr_i != MaskDataAddr) |=> pready_o, clk_i, rst_n)
+  `PLT_ASSERT(error_cases, pready_o |-> pslverr_o == error_expected, clk_i, rst_n)
+  `PLT_ASSERT(unmapped_reads_zero, pready_o && !pwrite_i && !in_map(paddr_i) |-> prdata_o == '0,
+              clk_i, rst_n)
+  `PLT_ASSERT(error_write_keeps_config, pready_o && pwrite_i && pslverr_o |=> $stable(cfg), clk_i,
+              rst_n)
+  `PLT_ASSERT(empty_strobe_keeps_config, pready_o && pwrite_i && (pstrb_i == '0) |=> $stable(cfg),
+              clk_i, rst_n)
+
+  // Known outputs
+  `PLT_ASSERT_KNOWN(busy_known, busy_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(accept_known, accept_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(fast_or_known, fast_or_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(hit_ready_known, hit_ready_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(link_valid_known, link_valid_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(link_data_known, link_valid_o ? link_data_o : '0, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(pready_known, pready_o, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(response_known, pready_o ? {pslverr_o, prdata_o} : '0, clk_i, rst_n)
+  `PLT_ASSERT_KNOWN(irq_known, irq_o, clk_i, rst_n)
 
 endmodule
