@@ -932,8 +932,8 @@
   longint veto_high;
   int pending_vetoes;  // coincidences planned in a pending change of L
 
-  // W of a master accept may be taken at its coincidence or at accept_o. Bit 0 of the readings is
-  // at accept_o and bit 1 at the coincidence. All accepts must agree on one.
+  // W of a master accept is the W in force in the first cycle of accept_o. The side that its
+  // coincidence alone would give is kept to count the accepts that tell the two apart.
   typedef struct {
     gap_order r;
     bit at_accept[2];
@@ -988,21 +988,20 @@
     veto_high += high;
   endfunction
 
-  // Notes the accept of a coincidence with a W write near it, with the sides each reading allows.
-  // A W written with a new L may also wait with the L while the coincidence is in flight.
+  // Notes the accept of a coincidence with a W write near it. Only a write within OrderBand cycles
+  // of the first cycle of accept_o may fall on either side. A W written with a new L takes effect
+  // with the write like any other W, even while the L waits for a coincidence in flight.
   function automatic void note_window(longint edge_cycle, longint accept_cycle, longint write_cycle,
-                                      int latency, int window_before, int window_after,
-                                      bit held = 1'b0);
+                                      int latency, int window_before, int window_after);
     window_reading_t item;
     item.r = note_write_order(accept_cycle, write_cycle, latency, window_before, latency,
                               window_after);
     if (item.r == null) return;
     item.at_accept[0] = accept_cycle - write_cycle <= OrderBand;
     item.at_accept[1] = accept_cycle - write_cycle >= -OrderBand;
-    if (held) item.at_accept[0] = 1'b1;
     item.at_coincidence[0] = edge_cycle - write_cycle <= CoincBand;
     item.at_coincidence[1] = edge_cycle - write_cycle >= -CoincBand;
-    for (int s = 0; s < 2; s++) item.r.allowed[s] = item.at_accept[s] || item.at_coincidence[s];
+    for (int s = 0; s < 2; s++) item.r.allowed[s] = item.at_accept[s];
     window_readings.push_back(item);
   endfunction
 
@@ -1135,8 +1134,7 @@
       add_vetoes(1, 1);
     end
     if (taken_accept >= 0)
-      note_window(edge_cycle, taken_accept, write_cycle, taken_latency, window, next_window,
-                  taken_latency == latency);
+      note_window(edge_cycle, taken_accept, write_cycle, taken_latency, window, next_window);
 
     until_cycle(follow_accept + 40);
     if (follow_open && !rose_at(follow_accept)) add_vetoes(1, 1);
@@ -1240,8 +1238,7 @@
   endtask
 
   task automatic test_master_write_order();
-    int readings = 3;
-    string reading_name;
+    int told = 0;
     logic [ApbDataW-1:0] value;
     u_matrix.set_traffic(3.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
@@ -1264,33 +1261,20 @@
     if (orders.size() != 0)
       fail("test", model.now, $sformatf("%0d open accepts never framed", orders.size()));
 
-    // every accept near a W write must follow the same reading
+    // The frame check holds each accept to the W of its accept_o. These accepts had the write
+    // between their coincidence and their accept_o, where the coincidence would give the other W.
     foreach (window_readings[i]) begin
       window_reading_t item = window_readings[i];
-      int fits = 0;
       if (item.r.chosen < 0 || item.r.chosen > 1) continue;
-      if (item.at_accept[item.r.chosen]) fits |= 1;
-      if (item.at_coincidence[item.r.chosen]) fits |= 2;
-      if ((readings & fits) == 0)
-        fail("order", model.now, $sformatf(
-             "the accept %0d cycles from a W write took the %s W, which neither the time of its accept_o nor that of its coincidence fits together with the earlier accepts",
-             item.r.offset,
-             item.r.chosen ? "new" : "old"
-             ));
-      else readings &= fits;
+      if (item.at_coincidence[0] != item.at_accept[0] || item.at_coincidence[1] != item.at_accept[1])
+        told++;
     end
     foreach (window_rounds[key]) $display("  write order: %0d rounds of %s", window_rounds[key], key);
     foreach (order_seen[key]) $display("  write order, %s at offsets%s", key, order_seen[key]);
-    case (readings)
-      1: reading_name = "at accept_o";
-      2: reading_name = "at the coincidence";
-      3: reading_name = "at either, no accept told them apart";
-      default: reading_name = "inconsistently";
-    endcase
     $display(
-        "  write order: W taken %s, %0d accept_o edges, %0d coincidences in a pending change of L, CNT_VETO %0d",
-        reading_name, master_rises.size(), pending_vetoes, veto_low);
-    if (readings == 3)
+        "  write order: %0d accepts with a W write between coincidence and accept_o, %0d accept_o edges, %0d coincidences in a pending change of L, CNT_VETO %0d",
+        told, master_rises.size(), pending_vetoes, veto_low);
+    if (told == 0)
       fail("test", model.now, "no W write fell between a coincidence and its accept_o");
     if (pending_vetoes < 4)
       fail("test", model.now, $sformatf(
