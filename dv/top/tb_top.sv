@@ -1353,11 +1353,14 @@ module tb_top;
   bit gaps_found;
   bit release_done = 1'b0;
   bit release_found;
+  bit limits_done = 1'b0;
+  bit limits_found;
 
   `include "tests_trigger.svh"
   `include "tests_control.svh"
   `include "tests_gaps.svh"
   `include "tests_release.svh"
+  `include "tests_limits.svh"
 
   initial begin
     wait (further_start);
@@ -1381,6 +1384,12 @@ module tb_top;
     wait (further_start);
     run_release_test(test_name, test_length, release_found);
     release_done = 1'b1;
+  end
+
+  initial begin
+    wait (further_start);
+    run_limits_test(test_name, test_length, limits_found);
+    limits_done = 1'b1;
   end
 
   // MAIN
@@ -1431,8 +1440,8 @@ module tb_top;
       default: begin
         test_length = length;
         further_start = 1'b1;
-        wait (trigger_done && control_done && gaps_done && release_done);
-        if (!trigger_found && !control_found && !gaps_found && !release_found)
+        wait (trigger_done && control_done && gaps_done && release_done && limits_done);
+        if (!trigger_found && !control_found && !gaps_found && !release_found && !limits_found)
           $fatal(1, "unknown test %s", test_name);
       end
     endcase

@@ -1,0 +1,536 @@
+  // LIMIT TESTS
+  task automatic run_limits_test(string name, longint length, output bit found);
+    found = 1'b1;
+    case (name)
+      "event_wrap": test_event_wrap();
+      "repeat_limit": test_repeat_limit();
+      "trailer_count": test_trailer_count();
+      "census_stop_mask": test_census_stop_mask();
+      "census_log_depth": test_census_log_depth();
+      default: found = 1'b0;
+    endcase
+  endtask
+
+  localparam int EventNumbers = 1 << EventW;
+  localparam int RepeatLimit = 65535;
+  localparam int CensusLogDepth = 16;
+
+  // FRAME WATCH
+  bit limits_watch;
+  tb_frame limits_frames[$];
+  tb_frame limits_last;
+  longint limits_forgotten;
+
+  always @(negedge clk)
+    if (limits_watch && model != null && model.frame != null && model.frame != limits_last) begin
+      limits_last = model.frame;
+      limits_frames.push_back(model.frame);
+    end
+
+  // Takes the event of the last accept out of the model. Only for accepts whose frames a reset cuts
+  // later, so that the model does not carry tens of thousands of pending events.
+  function automatic void forget_accept();
+    if (model.pending.size() == 0 || model.pending[$].accept_cycle != model.last_accept_cycle) begin
+      fail("stimulus", model.now, "the accept_i edge did not reach the model");
+      return;
+    end
+    void'(model.pending.pop_back());
+    limits_forgotten++;
+  endfunction
+
+  // QUEUE AND RECORDS FULL
+  // The link stops and cluster frames fill the derandomizer. 36 accepts then take the queue, the 16
+  // skip records and a few repeats, and each sync with one accept after it takes a spare record.
+  task automatic fill_records(int spares);
+    level_reg_t level;
+    longint limit;
+    u_serdes.set_ready(100, 4);
+    program_config(base_config(50, 8, 50));
+    expected_vetoes = 0;
+    wait_live();
+    u_serdes.stall(1_000_000_000);
+    for (int i = 0; i < 11; i++) begin
+      longint cluster_abs = model.abs_bin;
+      u_matrix.cluster(250, rng.range(40, 215), rng.range(40, 215));
+      plan_accept_in_bin(cluster_abs + 3 + model.latency, rng.below(BinCycles));
+      cycles(BinCycles * 60);
+    end
+    while (accept_plan.size() > 0 || accept_hold > 0 || accept_gap > 0) @(negedge clk);
+    limit = current() + 20000;
+    do begin
+      cycles(100);
+      apb_read(LevelAddr, level);
+    end while (level.derand_words != DerandWords && current() < limit);
+    expect_level(0, QueueSize, DerandWords, DerandWords, "derandomizer full");
+    for (int i = 0; i < 36; i++) room_accept(1'b0, $sformatf("accept %0d of the fill", i + 1));
+    for (int round = 0; round < spares; round++) begin
+      sync_pulse();
+      cycles(SyncMargin);
+      room_accept(1'b0, $sformatf("spare record after sync %0d", round + 1));
+      cycles(SyncMargin);
+    end
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "queue and records filled");
+  endtask
+
+  // WRAP OF THE EVENT NUMBER
+  // With no room left, every accept_i edge is vetoed but numbered. 65,532 of them after a sync bring
+  // the count close to the wrap, so the eight accepts that follow once there is room again are
+  // numbered 65,532 to 65,535 and 0 to 3.
+  task automatic test_event_wrap();
+    localparam int Vetoed = EventNumbers - 4;
+    localparam int Accepts = 8;
+    longint base;
+    longint at;
+    fill_records(SkipRecords);
+    sync_pulse();
+    cycles(SyncMargin);
+
+    // VETOED EDGES
+    for (int i = 0; i < Vetoed; i++) begin
+      pulse_accept_in();
+      expect_room_veto();
+      if (i % 16384 == 16383) check_vetoes($sformatf("%0d edges without room", i + 1));
+    end
+    check_vetoes("edges without room");
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "after the vetoed edges");
+
+    // ACCEPTS ACROSS THE WRAP
+    u_serdes.stall(0);
+    while (model.pending.size() > 0) @(negedge clk);
+    limits_frames.delete();
+    limits_watch = 1'b1;
+    base = model.abs_bin + 10;
+    at = model.cycle_of(base + Accepts, 0);
+    for (int k = -WindowLimit + 1; k < Accepts; k++)
+      for (int i = 0; i < 2; i++) begin
+        void'(send(rng.below(NumCols), rng.below(NumRows), base + k, rng.below(64), at));
+        at += 3;
+      end
+    for (int k = 0; k < Accepts; k++) plan_accept_in_bin(base + k + model.latency, 2);
+    drain();
+    limits_watch = 1'b0;
+
+    if (limits_frames.size() != Accepts)
+      fail("test", model.now, $sformatf(
+           "%0d frames after the vetoed edges, %0d expected", limits_frames.size(), Accepts));
+    foreach (limits_frames[k]) begin
+      int expected = (Vetoed + k) % EventNumbers;
+      $display("  frame %0d after the vetoed edges: event number %0d, %0d hits", k,
+               limits_frames[k].head0.event_num, limits_frames[k].hits.size());
+      if (int'(limits_frames[k].head0.event_num) != expected)
+        fail("frame", model.now, $sformatf(
+             "frame %0d after %0d vetoed edges numbered %0d, expected %0d",
+             k,
+             Vetoed,
+             limits_frames[k].head0.event_num,
+             expected
+             ));
+    end
+  endtask
+
+  // REPEAT LIMIT
+  // With one spare record left, the youngest event held is the spare record taken after the last
+  // sync. Its 65,535 repeats leave the room alone, the next skipped event takes the last spare
+  // record, and the accept after that finds no room. The repeats' frames would take far too long on
+  // the link, so a reset ends the run and one event afterwards shows that the chip recovered.
+  task automatic test_repeat_limit();
+    logic [ApbDataW-1:0] veto_before;
+    logic [ApbDataW-1:0] accept_before;
+    logic [ApbDataW-1:0] value;
+    longint base;
+    fill_records(SkipRecords - 1);
+    read_counter(CntVeto, veto_before);
+    read_counter(CntAccept, accept_before);
+
+    // REPEATS
+    for (int i = 0; i < RepeatLimit - 2; i++) begin
+      pulse_accept_in();
+      forget_accept();
+    end
+    read_counter(CntVeto, value);
+    if (value != veto_before)
+      fail("trigger", model.now, $sformatf(
+           "%0d of %0d repeats vetoed", value - veto_before, RepeatLimit - 2));
+    room_accept(1'b0, "repeat 65,534");
+    room_accept(1'b0, "repeat 65,535");
+    expect_level(QueueSize, QueueSize, DerandWords, DerandWords, "after 65,535 repeats");
+
+    // LAST SPARE RECORD, THEN NO ROOM
+    room_accept(1'b0, "skipped event after 65,535 repeats, which takes the last spare record");
+    room_accept(1'b1, "accept with the last spare record taken");
+    room_accept(1'b1, "second accept with the last spare record taken");
+    read_counter(CntAccept, value);
+    $display("  repeat limit: CNT_ACCEPT rose by %0d, CNT_VETO by %0d", value - accept_before,
+             expected_vetoes);
+    if (value - accept_before != RepeatLimit + 1)
+      fail("counters", model.now, $sformatf(
+           "CNT_ACCEPT rose by %0d over 65,535 repeats and one spare record", value - accept_before
+           ));
+    check_vetoes("repeat limit");
+
+    // RECOVERY AFTER A RESET
+    accept_quiet();
+    reset_chip(10);
+    u_serdes.stall(0);
+    expected_vetoes = 0;
+    program_config(base_config(50, 8, 50));
+    wait_live();
+    base = model.abs_bin + 4;
+    for (int i = 0; i < 12; i++)
+      void'(send(
+          rng.below(
+              NumCols
+          ),
+          rng.below(
+              NumRows
+          ),
+          base - i % 4,
+          rng.below(
+              64
+          ),
+          model.cycle_of(
+              base + 1, 0) + 3 * i
+      ));
+    plan_accept_in_bin(base + model.latency, 5);
+    drain();
+    $display("  repeat limit: %0d repeat events left out of the model before the reset",
+             limits_forgotten);
+  endtask
+
+  // LARGEST TRAILER COUNT
+  // Every region buffer is filled with 256 hits of one window, so the frame holds 2,048 hits, the
+  // most that the buffers allow, and the count sets the top bit of its field. Most hits are in bin E
+  // so that the last region stream starts early. The derandomizer level is polled while the event
+  // is read, to show when the read of each bin could have started.
+  task automatic test_trailer_count();
+    localparam int Latency = 60;
+    localparam int LateLimit = 60;
+    localparam int EarlyHits = 28;  // 4 per bin in bins E-7 to E-1
+    localparam int FrameHits = NumRegions * BufDepth;
+    longint end_abs;
+    longint accept_cycle;
+    longint last_start = -1;
+    tb_frame frame;
+    level_reg_t level;
+    int before_last = FrameHits - (BufDepth - EarlyHits);  // hits read before the last stream
+    u_serdes.set_ready(100, 4);
+    program_config(base_config(Latency, WindowLimit, LateLimit));
+    wait_live();
+    end_abs = model.abs_bin + 10;
+    for (int r = 0; r < NumRegions; r++)
+      for (int i = 0; i < BufDepth; i++) begin
+        int col = r * RegionCols + i % RegionCols;
+        int row = 100 + i / RegionCols;
+        longint stamp_abs;
+        longint at;
+        if (i < EarlyHits) begin
+          stamp_abs = end_abs - (WindowLimit - 1) + i / 4;
+          at = model.cycle_of(stamp_abs, 2 * (i % 4));
+        end else begin
+          stamp_abs = end_abs;
+          at = model.cycle_of(end_abs, 0) + 2 * (i - EarlyHits);
+        end
+        void'(send(col, row, stamp_abs, i % 64, at));
+      end
+    accept_cycle = model.cycle_of(end_abs + Latency, 3);
+    plan_accept(accept_cycle);
+    limits_frames.delete();
+    limits_watch = 1'b1;
+
+    // READ PROGRESS
+    // The link takes a word every 40 cycles at most, so the level is close to the words written.
+    until_cycle(accept_cycle);
+    while (current() < accept_cycle + 6000) begin
+      longint sample = current();
+      apb_read(LevelAddr, level);
+      if (last_start < 0 && int'(level.derand_words) + int'((sample - accept_cycle) / SlotCycles) >=
+          2 + before_last) begin
+        last_start = sample;
+        $display(
+            "  trailer count: %0d words written %0d cycles after the accept, E then %0d bins old",
+            2 + before_last, sample - accept_cycle, Latency + (sample - accept_cycle) / BinCycles);
+      end
+      cycles(32);
+    end
+    drain();
+    limits_watch = 1'b0;
+
+    if (limits_frames.size() != 1) begin
+      fail("test", model.now, $sformatf("%0d frames, expected 1", limits_frames.size()));
+      return;
+    end
+    frame = limits_frames[0];
+    $display("  trailer count: %0d hit words, trailer count %0d, truncated %02x, late %02x",
+             frame.hits.size(), frame.trailer.hit_count, frame.trailer.truncated,
+             frame.trailer.late);
+    if (int'(frame.trailer.hit_count) != FrameHits || frame.hits.size() != FrameHits)
+      fail("frame", model.now, $sformatf(
+           "frame of %0d hits in full buffers holds %0d hit words, trailer count %0d",
+           FrameHits,
+           frame.hits.size(),
+           frame.trailer.hit_count
+           ));
+    if (frame.trailer.truncated != 0 || frame.trailer.late != 0)
+      fail("frame", model.now, $sformatf(
+           "frame with every read started before age 382 flags truncated %02x, late %02x",
+           frame.trailer.truncated,
+           frame.trailer.late
+           ));
+    if (last_start < 0 || Latency + (last_start - accept_cycle) / BinCycles >= HoldAge - 2)
+      fail("stimulus", model.now, "the last region stream could not start before age 382");
+  endtask
+
+  // CENSUS LOG DEPTH
+  // Threshold 0, so every pixel with one counted hit is masked. The hits are 45 bins old on
+  // arrival and come eight at a time, so the census queue never drops one.
+  task automatic census_hit_rows(int col, int rows[$]);
+    for (int first = 0; first < rows.size(); first += 8) begin
+      int group[$];
+      for (int i = first; i < first + 8 && i < rows.size(); i++) group.push_back(rows[i]);
+      census_send(col, group, 2, 45);
+      cycles(BinCycles * 70);
+    end
+  endtask
+
+  task automatic test_census_log_depth();
+    localparam int Dwell = 400;
+    int counts[3] = '{CensusLogDepth, CensusLogDepth + 4, 3};
+    tb_config_t setup = base_config(50, 4, 50);
+    status_reg_t status;
+    logic [ApbDataW-1:0] value;
+    logic [ApbDataW-1:0] masks_before;
+    bit overflow_due = 1'b0;
+    u_serdes.set_ready(100, 4);
+    setup.census_dwell = Dwell;
+    setup.census_threshold = 0;
+    setup.irq_enable = 8'h06;
+    program_config(setup);
+    wait_live();
+    u_matrix.census_adopt = 1'b1;
+    apb_write(IrqStatusAddr, 32'h0000_00FF);
+    census_switch(1'b1);
+
+    foreach (counts[round]) begin
+      int col;
+      int rows[$];
+      int entries[$];
+      bit logged[int];
+      longint start = current();
+      longint moved;
+      logic [NumRows-1:0] golden;
+      logic [NumRows-1:0] planned = '0;
+      apb_read(StatusAddr, status);
+      col = int'(status.census_col);
+      read_counter(CntCensusMask, masks_before);
+      while (rows.size() < counts[round]) begin
+        int row = rng.below(NumRows);
+        if (!(row inside {rows})) rows.push_back(row);
+      end
+      foreach (rows[i]) planned[rows[i]] = 1'b1;
+      census_hit_rows(col, rows);
+      census_wait_move(col, start + BinCycles * (Dwell + 140), moved);
+      cycles(200);
+      census_drain_log(entries);
+      read_counter(CntCensusMask, value);
+      apb_read(StatusAddr, status);
+      census_column(col, golden);
+      foreach (rows[i]) model.set_golden(col, rows[i], 1'b1);
+      overflow_due |= counts[round] > CensusLogDepth;
+      $display("  census log: %0d pixels masked in column %0d, %0d logged, overflow %0d",
+               value - masks_before, col, entries.size(), status.census_overflow);
+
+      if (value - masks_before != counts[round] || golden != planned)
+        fail("census", model.now, $sformatf(
+             "column %0d: %0d census masks counted and %0d pixels masked, %0d planned",
+             col,
+             value - masks_before,
+             $countones(
+                 golden
+             ),
+             counts[round]
+             ));
+      if (entries.size() != (counts[round] < CensusLogDepth ? counts[round] : CensusLogDepth))
+        fail("census", model.now, $sformatf(
+             "%0d pixels masked with the log empty, %0d log entries read",
+             counts[round],
+             entries.size()
+             ));
+      foreach (entries[i]) begin
+        if (entries[i] / NumRows != col || !planned[entries[i]%NumRows] || logged.exists(
+                entries[i]
+            ))
+          fail("census", model.now, $sformatf(
+               "log entry column %0d row %0d is not one of the newly masked pixels",
+               entries[i] / NumRows,
+               entries[i] % NumRows
+               ));
+        logged[entries[i]] = 1'b1;
+      end
+      if (status.census_overflow != overflow_due)
+        fail("census", model.now, $sformatf(
+             "STATUS.census_overflow %0d after %0d pixels in a log of %0d",
+             status.census_overflow,
+             counts[round],
+             CensusLogDepth
+             ));
+      apb_read(IrqStatusAddr, value);
+      if (value[2] != overflow_due)
+        fail("irq", model.now, $sformatf(
+             "IRQ_STATUS %02x, census_overflow expected %0d", value, overflow_due));
+      expect_irq($sformatf("census log round %0d", round));
+      apb_write(IrqStatusAddr, 32'h0000_0002);
+    end
+    census_switch(1'b0);
+    drain();
+  endtask
+
+  // CENSUS STOP WHILE A COLUMN IS MASKED
+  // Two pixels of every golden word of the column get one counted hit each, with threshold 0. A
+  // first round runs to the end and times the first log entry through irq_o, with only the
+  // census_log interrupt enabled. Each later round stops the census at another offset around that
+  // time. Every golden word must then be either written with both of its pixels logged, or left
+  // alone. The sweep is off, so the bank serves the census at the same times in every round.
+  longint limits_irq_rise;
+  bit limits_irq_armed;
+
+  always @(negedge clk)
+    if (limits_irq_armed && irq && limits_irq_rise < 0)
+      limits_irq_rise = model.now;
+
+  task automatic census_stop_round(int offset, bit stop, output int words, output longint irq_at,
+                                   output longint stop_at);
+    localparam int Dwell = 160;
+    status_reg_t status;
+    logic [ApbDataW-1:0] masks_before;
+    logic [ApbDataW-1:0] value;
+    logic [NumRows-1:0] planned = '0;
+    logic [NumRows-1:0] golden;
+    int rows[$];
+    int entries[$];
+    bit logged[int];
+    int col;
+    longint enable_cycle;
+    longint moved;
+    census_settings(Dwell, 0);
+    apb_read(StatusAddr, status);
+    col = int'(status.census_col);
+    read_counter(CntCensusMask, masks_before);
+    for (int word = 0; word < NumRows / 32; word++) begin
+      int first = rng.below(32);
+      int second = (first + 1 + rng.below(31)) % 32;
+      rows.push_back(32 * word + first);
+      rows.push_back(32 * word + second);
+    end
+    foreach (rows[i]) planned[rows[i]] = 1'b1;
+
+    // enable in a fixed bin phase, so every round keeps the same timing
+    while (model.phase != 3) @(negedge clk);
+    limits_irq_rise  = -1;
+    limits_irq_armed = 1'b1;
+    census_switch(1'b1);
+    enable_cycle = model.now;
+    census_hit_rows(col, rows);
+    if (stop) begin
+      until_cycle(enable_cycle + offset - 1);
+      census_switch(1'b0);
+      stop_at = model.now - enable_cycle;
+    end else begin
+      census_wait_move(col, enable_cycle + BinCycles * (Dwell + 140), moved);
+      census_switch(1'b0);
+      stop_at = -1;
+    end
+    cycles(400);
+    limits_irq_armed = 1'b0;
+    irq_at = limits_irq_rise < 0 ? -1 : limits_irq_rise - enable_cycle;
+
+    census_column(col, golden);
+    census_drain_log(entries);
+    read_counter(CntCensusMask, value);
+    words = 0;
+    for (int word = 0; word < NumRows / 32; word++) begin
+      logic [31:0] seen = golden[32*word+:32];
+      logic [31:0] hit = planned[32*word+:32];
+      if ((seen & ~hit) != 0 || (seen != 0 && seen != hit))
+        fail("census", model.now, $sformatf(
+             "stop %0d cycles after the enable: word %0d of column %0d reads %08x, its pixels with hits are %08x",
+             stop_at,
+             word,
+             col,
+             seen,
+             hit
+             ));
+      words += seen != 0;
+    end
+    foreach (entries[i]) begin
+      if (entries[i] / NumRows != col || !golden[entries[i]%NumRows] || logged.exists(entries[i]))
+        fail("census", model.now, $sformatf(
+             "stop %0d cycles after the enable: log entry column %0d row %0d is not a masked pixel",
+             stop_at,
+             entries[i] / NumRows,
+             entries[i] % NumRows
+             ));
+      logged[entries[i]] = 1'b1;
+    end
+    if (entries.size() != $countones(golden) || value - masks_before != $countones(golden))
+      fail("census", model.now, $sformatf(
+           "stop %0d cycles after the enable: %0d pixels masked, %0d logged, %0d counted",
+           stop_at,
+           $countones(
+               golden
+           ),
+           entries.size(),
+           value - masks_before
+           ));
+    if (!stop && words != NumRows / 32)
+      fail("census", model.now, $sformatf(
+           "column %0d without a stop: %0d of 8 golden words written", col, words));
+
+    // Clear the column for the next round. Each write waits for its reload, because a reload that
+    // shifts in a word while a later write clears it loads a mix of the two that the matrix model
+    // cannot tell from a census change.
+    for (int word = 0; word < NumRows / 32; word++)
+      if (golden[32*word+:32] != 0) begin
+        write_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, 32'h0);
+        cycles(100);
+      end
+    apb_write(IrqStatusAddr, 32'h0000_0002);
+    cycles(200);
+  endtask
+
+  task automatic test_census_stop_mask();
+    tb_config_t setup = base_config(50, 4, 50);
+    int words;
+    int partial = 0;
+    longint irq_at;
+    longint first_log;
+    longint stop_at;
+    string line = "";
+    u_serdes.set_ready(100, 4);
+    setup.census_dwell = 160;
+    setup.census_threshold = 0;
+    setup.sweep_enable = 1'b0;
+    setup.irq_enable = 8'h02;
+    program_config(setup);
+    wait_live();
+    u_matrix.census_adopt = 1'b1;
+    apb_write(IrqStatusAddr, 32'h0000_00FF);
+
+    census_stop_round(0, 1'b0, words, first_log, stop_at);
+    $display(
+        "  census stop: without a stop, first log entry seen on irq_o %0d cycles after the enable",
+        first_log);
+    if (first_log < 0) begin
+      fail("census", model.now, "no census_log interrupt with 16 pixels masked");
+      return;
+    end
+    for (int offset = -40; offset <= 40; offset += 2) begin
+      census_stop_round(int'(first_log) + offset, 1'b1, words, irq_at, stop_at);
+      partial += words > 0 && words < NumRows / 32;
+      line = {line, $sformatf(" %0d:%0d", offset, words)};
+    end
+    $display("  census stop: golden words written per stop offset from the first log entry:%s",
+             line);
+    if (partial == 0)
+      fail("stimulus", model.now, "no stop fell while the census was writing the column");
+    drain();
+  endtask
