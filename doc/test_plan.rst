@@ -135,11 +135,11 @@ that only a closed event could have made late. A hit that no event could have re
 is then required. Because an event is read only after its window has closed, no hit word of its frame may
 reach the link before the tick at which the age of E passes its late limit.
 
-In master mode L is fixed at the coincidence, since a change of L waits for the delay line. The
-specification takes W when the accept is registered, which in master mode can mean the coincidence or
-``accept_o``. For an accept whose coincidence and ``accept_o`` lie on different sides of a W write,
-``master_write_order`` allows either, but every accept of the run must follow the same one. A W written
-together with a new L may also wait with that L while a coincidence is in flight. A write within
+In master mode L is fixed at the coincidence, since a change of L waits for the delay line. W is taken
+in the first cycle of ``accept_o``, where the accept is registered. ``master_write_order`` therefore
+requires the W in force at ``accept_o`` for every accept, also when the W write lies between the
+coincidence and ``accept_o``, and also when it was written together with an L that still waits for a
+coincidence in flight. Only a write within 4 cycles of ``accept_o`` may fall on either side. A write within
 8 cycles of a completing layer edge may fall on either side of the coincidence, as for the busy vetoes. A
 coincidence in slave mode may or may not be counted in ``CNT_VETO``, because the specification defines
 vetoes in master mode only. Each other coincidence that gives no ``accept_o`` must be counted.
@@ -288,6 +288,22 @@ Test                     Stimulus                                               
                          every edge
 ``late_overlap``         L = 40, three windows over one bin and a hit of that bin    late flag in every
                          at list-write age 60, three rounds                          frame of the bin
+``event_wrap``           queue, skip records and spare records full with the link    wrap of the event
+                         stopped, a sync, 65,532 ``accept_i`` edges vetoed for lack  number
+                         of room, then eight accepts with hits once there is room
+``repeat_limit``         one spare record left, 65,535 repeats of the event taken    limit of 65,535
+                         after the last sync, then three more accepts with           repeats, no room
+                         ``CNT_VETO`` read around each, a reset and one event
+``trailer_count``        L = 60, W = 8, late limit 60, 256 hits in every region      largest frame, top
+                         buffer within one window, 28 of each region in bins E - 7   bit of the trailer
+                         to E - 1 and 228 in bin E, ``LEVEL`` polled during the      hit count
+                         read
+``census_stop_mask``     threshold 0, sweep off, two pixels with one hit in every    census stop while a
+                         golden word of the column, one dwell run to the end to      column is masked
+                         time the first log entry on ``irq_o``, then stops from 40
+                         cycles before to 40 cycles after that time
+``census_log_depth``     threshold 0, 16, 20 and 3 pixels masked in three dwells,    census log depth and
+                         the log drained after each                                  overflow
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -390,12 +406,27 @@ Limits of the testbench
   8 earlier hits of its column can still wait in the queue, so pixels hit by a cluster in the watched
   column are mostly left open.
 - Directed hits bypass the row-priority order of the matrix.
-- ``census_control`` checks that the overflow flag and its interrupt agree with the number of census
-  masks and the entries the log returns, but not the log depth of 16 entries.
 - Once the queue and all 32 records are in use, ``no_room`` expects every accept to be vetoed, even one
   that could repeat the event of the last spare record (Events and frames, Queue).
 - The link may take one frame word from the derandomizer while its marker waits for ``link_ready_i``, so
   ``no_room`` accepts a ``LEVEL.derand_words`` one below the words written.
-- Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
-  saturation, a trailer hit count above 4,095 (the buffers hold 2,048 hits), a master-mode accept due
-  without room, and a census stop while a column is being masked.
+- ``repeat_limit`` checks the 65,535 repeats through the room they leave, not through their frames,
+  which would take some 8.5 million cycles on the link. A reset ends the run, and the model drops the
+  repeats as they are accepted.
+- The specification orders the census writes of a column only as earlier and later words, so
+  ``census_stop_mask`` checks that every golden word is written whole or not at all and that the
+  written ones are logged, but not which words come first.
+- A trailer hit count above 4,095 cannot occur. Every hit of a frame is stored before its event closes,
+  no window bin leaves the horizon before then, and the buffers hold 2,048 hits. ``trailer_count``
+  runs the largest frame instead.
+- Counter saturation is not run. No register loads a counter, and the fastest counters grow by at most
+  4 a cycle, since each port takes a hit every two cycles. Reaching 0xFFFFFFFF would take at least
+  1.07 billion cycles, some 50 hours at the speed of the testbench.
+- A master-mode accept due without room is not run. The spare records are taken only after syncs,
+  and a sync expires every bin and stops every read, so only a full derandomizer then keeps the queued
+  events from their seal. ``busy_o`` is high from 1,537 words and vetoes every coincidence, so the
+  coincidences must be taken before the derandomizer fills, at most 8L = 800 cycles before they are
+  due, and some 38 of them with 16 syncs between their accepts. At the tightest spacing (dead time 8,
+  syncs 5 cycles from each accept) about 635 cycles are left for the last 512 words, which needs a read
+  of 0.81 words a cycle throughout, against the 0.82 that ``trailer_count`` measured. We found no
+  stimulus with a margin.
