@@ -427,6 +427,6 @@ Limits of the testbench
   events from their seal. ``busy_o`` is high from 1,537 words and vetoes every coincidence, so the
   coincidences must be taken before the derandomizer fills, at most 8L = 800 cycles before they are
   due, and some 38 of them with 16 syncs between their accepts. At the tightest spacing (dead time 8,
-  syncs 5 cycles from each accept) about 635 cycles are left for the last 512 words, which needs a read
-  of 0.81 words a cycle throughout, against the 0.82 that ``trailer_count`` measured. We found no
-  stimulus with a margin.
+  syncs 5 cycles from each accept) about 635 cycles are left for the last 512 words. The read must
+  then keep 0.81 words a cycle throughout, and ``trailer_count`` averaged 0.82, so we have not built
+  this stimulus.
