@@ -98,6 +98,12 @@ requirements.
 
 | Check | Result | Make target |
 |---|---|---|
+| Largest frame | 2,048 hits, trailer count 2,048, no bin flagged | `make top-trailer_count` |
+| Event number wrap | after 65,532 vetoed edges, frames numbered 65,532 to 65,535, then 0 to 3 | `make top-event_wrap` |
+| Repeat limit | none of 65,535 repeats vetoed, the next accept takes the last spare record, the two after it are vetoed | `make top-repeat_limit` |
+| Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
+| Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
+| W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
 | Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), 13 minutes of solver time, and a cover task shows that the bound reaches a finished item, a skipped item, a freed entry and an item with repeats | `make formal` |
@@ -230,7 +236,8 @@ that is not run, with its reason.
   find no entry are truncated. `burst_l100_w8` puts 99.85 % of its in-window hits in frames at its own
   seed and 99.86 % to 100 % at four other seeds, every missing hit in a truncated bin, so such bursts miss
   the 99.9 % of target 1.
-- The trailer hit count saturates at 4,095.
+- The trailer hit count saturates at 4,095. A frame holds at most the 2,048 hits of the buffers, so the
+  saturation is never reached (`trailer_count` runs a frame of 2,048 hits).
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
   once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
   for its own cycle.
@@ -238,11 +245,12 @@ that is not run, with its reason.
   with it. With the late limit alone, an accept within 4 cycles of the write is judged with the lower
   limit. The specification bounds the read of an event from below only, so an accept that takes the lower
   limit but is read as late as the higher one would allow is not caught.
-- `master_write_order` accepts W from either the coincidence or the first cycle of `accept_o`, as long as
-  every accept follows the same one. The specification now names `accept_o`, and the design follows it.
-- Not run at the top level: the wrap of the 16-bit event number, the limit of 65,535 repeats, counter
-  saturation, a trailer hit count above 4,095, a master accept due with no room, a census stop while a
-  column is being masked, and the census log depth.
+- Not run at the top level: counter saturation, because no register loads a counter and the fastest grows
+  by at most 4 a cycle, so 0xFFFFFFFF takes at least 1.07 billion cycles, and a master accept due with
+  no room, because the derandomizer would have to gain 512 words in about 635 cycles between the last
+  coincidence and the first sync, which leaves the stimulus no margin.
+- The top-level and `unit-ctl` builds print three MULTIDRIVEN warnings for the configuration copy flops,
+  because the testbench injects upsets by forcing and releasing them.
 - The matrix model gives at most 160 hits of one cluster to a region, so that every hit leaves the matrix
   within the 1 us the specification assumes. A cluster at the chip edge would otherwise put about 200 hits
   into the edge region, which the testbench reports as invalid stimulus.
