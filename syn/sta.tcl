@@ -100,20 +100,301 @@ proc check_triplication {prefix} {
   }
 }
 
+# PORT CLOCK LATENCY
+# cts.tcl prints the latency it gives clk_ports into the CTS log, and the final SDC must still
+# carry it, because the slack of every port path depends on it.
+proc port_latency {} {
+  set log [read_report $::env(LOG_DIR)/4_1_cts.log]
+  set pattern {^port clock latency: ([0-9.]+) ps over \d+ clock pins$}
+  set latency [figure $log $pattern "the port clock latency in the CTS log"]
+  set sdc [read_report $::env(RESULTS_DIR)/6_final.sdc]
+  set pattern {^set_clock_latency -source ([0-9.]+) \[get_clocks \{clk_ports\}\]$}
+  set final [figure $sdc $pattern "the port clock latency in 6_final.sdc"]
+  if {"?" ni [list $latency $final] && abs($latency - $final) > 0.05} {
+    fail "port clock latency $final ps in 6_final.sdc differs from $latency ps in the CTS log"
+  }
+  return $latency
+}
+
+# UNIT BOUNDARIES
+# A unit run times each port against a budget, the input and output delays of clk_ports, so a
+# path from unit A into unit B meets both unit runs only if the part in A (clock to output
+# included) arrives within B's input delay and the part in B (setup included) fits within A's
+# output delay. Before placement the clocks are ideal, and a unit run checks an input path as
+# input delay + part + setup <= T - U and an output path as part + output delay <= T - U, where
+# T is the period and U the setup uncertainty. Here the same path is timed once against T - U.
+# Both budgets hold when, at the first pin past the boundary, the arrival is at most the input
+# delay and the required time is at least T - U - output delay. U is taken once on each side
+# and must not be subtracted again.
+#
+# This covers setup to data pins at both corners, before placement, without wire delay and with
+# ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
+# them, the resets or the asynchronous inputs, and it checks the budgets, not the whole path,
+# whose slack is in the row.
+proc read_budgets {} {
+  set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
+  set budgets [dict create]
+  dict set budgets period [figure $sdc {^create_clock -name clk -period ([0-9.]+) } "the period"]
+  dict set budgets uncertainty [figure $sdc {^set_clock_uncertainty -setup ([0-9.]+) clk$} \
+    "the setup uncertainty of clk"]
+  foreach {key command} {input set_input_delay output set_output_delay} {
+    set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
+    set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
+      set value}]]
+    if {[llength $values] != 1} {
+      fail "found [llength $values] different $command values on clk_ports instead of one"
+      set values ?
+    }
+    dict set budgets $key $values
+  }
+  return $budgets
+}
+
+# The units are the instances in the elaborated top module.
+proc unit_names {} {
+  set rtlil [read_report $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
+  set start [string first "\nmodule \\$::design\n" $rtlil]
+  set body [string range $rtlil $start [string first "\nend\n" $rtlil $start]]
+  set units [dict create]
+  foreach {line type name} [regexp -all -inline -line {^  cell \\(\S+) \\(\S+)$} $body] {
+    dict set units $name $type
+  }
+  return $units
+}
+
+proc name_unit {name units} {
+  set name [string map {\\ ""} $name]
+  foreach position [lmap pair [regexp -all -inline -indices {[./]} $name] {lindex $pair 0}] {
+    if {[dict exists $units [string range $name 0 $position-1]]} {
+      return [string range $name 0 $position-1]
+    }
+  }
+  return ""
+}
+
+# Units that an unnamed cell is reached from (in) or reaches (out), through unnamed cells only.
+proc net_units {net direction} {
+  set found {}
+  foreach pin [$net getITerms] {
+    if {$direction eq "in" ? [$pin isOutputSignal] : [$pin isInputSignal]} {
+      lappend found {*}[cell_units [$pin getInst] $direction]
+    }
+  }
+  return $found
+}
+
+proc cell_units {inst direction} {
+  if {[info exists ::owner($inst)]} {
+    return [list $::owner($inst)]
+  }
+  if {![info exists ::reach($direction,$inst)]} {
+    set found {}
+    foreach pin [$inst getITerms] {
+      set net [$pin getNet]
+      if {$net ne "NULL" && ($direction eq "in" ? [$pin isInputSignal] : [$pin isOutputSignal])} {
+        lappend found {*}[net_units $net $direction]
+      }
+    }
+    set ::reach($direction,$inst) [lsort -unique $found]
+  }
+  return $::reach($direction,$inst)
+}
+
+# Worst arrival and earliest required time at a pin in ps, over the paths through it that end
+# at a timed check, or nothing when no such path passes.
+proc pin_times {iterm} {
+  set pin [sta::find_pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"]
+  set arrival -1e30
+  set required 1e30
+  foreach vertex [$pin vertices] {
+    foreach rf {rise fall} {
+      set paths [$vertex path_iterator $rf max]
+      while {[$paths has_next]} {
+        set path [$paths next]
+        if {abs([$path required]) < 1e-3} {
+          set arrival [expr {max($arrival, [$path arrival] * 1e12)}]
+          set required [expr {min($required, [$path required] * 1e12)}]
+        }
+      }
+      $paths finish
+    }
+  }
+  return [expr {$required < 1e29 ? [list $arrival $required] : {}}]
+}
+
+proc unit_label {unit} {
+  return [expr {$unit eq "-" ? "(no unit)" : $unit}]
+}
+
+proc check_boundaries {} {
+  set budgets [read_budgets]
+  set units [unit_names]
+  if {[dict size $units] < 2} {
+    fail "found [dict size $units] units in $::design"
+    return
+  }
+
+  # Flops, macros and the kept modules carry their unit as a name prefix, the combinational
+  # cells of the flattened units do not. An unnamed cell goes to a unit when it is reached from
+  # and reaches that unit only, or when it reaches one unit only and also reads it, or the
+  # converse. The rest is glue of the top module or logic that cannot be placed on one side,
+  # and it is counted on both sides of each boundary, which is the safe side for both budgets.
+  set block [ord::get_db_block]
+  array unset ::owner
+  array unset ::reach
+  set unnamed {}
+  foreach inst [$block getInsts] {
+    set unit [name_unit [$inst getName] $units]
+    if {$unit ne ""} {
+      set ::owner($inst) $unit
+    } else {
+      lappend unnamed $inst
+    }
+  }
+  set named [array size ::owner]
+  set placed {}
+  foreach inst $unnamed {
+    set sources [cell_units $inst in]
+    set sinks [cell_units $inst out]
+    set all [lsort -unique [concat $sources $sinks]]
+    set unit ""
+    if {[llength $all] == 1} {
+      set unit [lindex $all 0]
+    } elseif {[llength $sinks] == 1 && [lindex $sinks 0] in $sources} {
+      set unit [lindex $sinks 0]
+    } elseif {[llength $sources] == 1 && [lindex $sources 0] in $sinks} {
+      set unit [lindex $sources 0]
+    }
+    if {$unit ne "" && [dict get $units $unit] ni $::env(PLT_KEEP_MODULES)} {
+      lappend placed $inst $unit
+    }
+  }
+  array set ::owner $placed
+  set shared [expr {[llength $unnamed] - [llength $placed] / 2}]
+  puts "boundary cells: $named by name, [expr {[llength $placed] / 2}] by connectivity,\
+    $shared in no unit"
+
+  # Every load pin whose cell lies in another unit than the driver of its net is checked, on
+  # the input side when the load is in a unit and on the output side when the driver is.
+  if {"?" in [dict values $budgets]} {
+    return
+  }
+  dict with budgets {}
+  sta::find_requireds
+  set nets 0
+  set over 0
+  set exact_over 0
+  set worst [dict create any -1e30 exact -1e30]
+  set pairs [dict create]
+  foreach net [$block getNets] {
+    set driver ""
+    set loads {}
+    foreach iterm [$net getITerms] {
+      set inst [$iterm getInst]
+      set unit [expr {[info exists ::owner($inst)] ? $::owner($inst) : "-"}]
+      if {[$iterm isOutputSignal]} {
+        set driver $unit
+      } elseif {[$iterm isInputSignal]} {
+        lappend loads $iterm $unit
+      }
+    }
+    set crossings {}
+    set excess -1e30
+    set exact_excess -1e30
+    foreach {iterm receiver} $loads {
+      if {$driver in [list "" $receiver] || [set times [pin_times $iterm]] eq ""} {
+        continue
+      }
+      lassign $times arrival required
+      set driving [expr {$receiver eq "-" ? "-" : $arrival}]
+      set receiving [expr {$driver eq "-" ? "-" : $period - $uncertainty - $required}]
+      set pin_excess [expr {max($driving eq "-" ? -1e30 : $driving - $input,
+        $receiving eq "-" ? -1e30 : $receiving - $output)}]
+      set excess [expr {max($excess, $pin_excess)}]
+      set exact [expr {"-" ni [list $driver $receiver]}]
+      if {$exact} {
+        set exact_excess [expr {max($exact_excess, $pin_excess)}]
+      }
+      foreach kind [list any [expr {$exact ? "exact" : "any"}]] {
+        if {$pin_excess > [lindex [dict get $worst $kind] 0]} {
+          dict set worst $kind [list $pin_excess $driver $receiver $iterm $arrival \
+            [expr {$period - $uncertainty - $required}]]
+        }
+      }
+      set pair [regsub -all {\[\d+\]} "[unit_label $driver] -> [unit_label $receiver]" {[*]}]
+      foreach value [list $driving $receiving] key {driving receiving} {
+        if {$value ne "-" && (![dict exists $pairs $pair $key] \
+            || $value > [dict get $pairs $pair $key])} {
+          dict set pairs $pair $key $value
+        }
+      }
+      lappend crossings $pair
+    }
+    if {[llength $crossings] > 0} {
+      incr nets
+      foreach pair [lsort -unique $crossings] {
+        dict set pairs $pair nets [expr {[dict exists $pairs $pair nets] \
+          ? [dict get $pairs $pair nets] + 1 : 1}]
+      }
+      if {$excess > 0} {
+        incr over
+      }
+      if {$exact_excess > 0} {
+        incr exact_over
+      }
+    }
+  }
+  dict for {pair values} $pairs {
+    set parts [lmap key {driving receiving} {
+      expr {[dict exists $values $key] ? [format %.0f [dict get $values $key]] : "-"}}]
+    puts "boundary [format {%-36s %6s nets, driving %5s ps, receiving %5s ps} $pair \
+      [dict get $values nets] {*}$parts]"
+  }
+  puts "boundary budgets: input [format %.0f $input] ps, output [format %.0f $output] ps,\
+    nets checked: $nets,\
+    over budget: $over, of which between two units: $exact_over"
+  if {$nets == 0} {
+    fail "no boundary net checked"
+    return
+  }
+
+  # The parts are given at the pin past the boundary, whichever budgets apply there.
+  dict for {kind values} $worst {
+    if {[llength $values] == 1} {
+      continue
+    }
+    lassign $values excess driver receiver iterm driving receiving
+    set name "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+    puts "worst boundary path[expr {$kind eq "exact" ? " between two units" : ""}]:\
+      [unit_label $driver] -> [unit_label $receiver] at $name, driving part\
+      [format %.0f $driving] ps, receiving part [format %.0f $receiving] ps"
+    report_checks -through [sta::find_pin $name] -path_delay max -format full
+  }
+  if {$over > 0} {
+    fail "$over boundary nets over their port budgets"
+  }
+}
+
 # SYNTHESIZED NETLIST
 # Hold is left to the layout, which repairs it after the clock tree is built, and resets are
 # unbuffered before placement, so only setup to data pins is timed here.
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   sta::set_recovery_removal_checks_enabled 0
+
+  # cells and area from synth_stat.txt
   set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
   set stat [string range $stat [expr {max([string first "=== design hierarchy" $stat], 0)}] end]
   set cells [figure $stat {^\s+(\d+)\s+\S+\s+cells$} "the cell count"]
   set area [figure $stat "^\\s+Chip area for (?:top )?module '\\\\$design': (\[0-9.\]+)$" "the area"]
+
+  # macros from the database, slack from OpenSTA
   set macros [llength [lsearch -all [lmap inst [[ord::get_db_block] getInsts] {
     [$inst getMaster] isBlock}] 1]]
   set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
-    [slack BC max] - - -]
+    [slack BC max] - - - -]
+
+  check_boundaries
 }
 
 # ROUTED LAYOUT
@@ -121,6 +402,8 @@ if {$stage eq "route"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
+
+  # cells, macros and area from 6_report.json
   set figures [metrics 6_report.json finish__design__instance__count__stdcell \
     finish__design__instance__count__class:tap_cell finish__design__instance__count__macros \
     finish__design__instance__area__stdcell finish__design__instance__area__macros]
@@ -130,6 +413,8 @@ if {$stage eq "route"} {
     set row [list [expr {int($stdcells - $taps)}] [expr {int($macros)}] \
       [expr {round($stdcell_area + $macro_area)}]]
   }
+
+  # slack from OpenSTA on the routed database, checked against 6_report.json
   lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
   set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
   foreach check {setup hold} worst $flow column {3 4} {
@@ -143,6 +428,9 @@ if {$stage eq "route"} {
     }
   }
 
+  lappend row [port_latency]
+
+  # DRC from 5_2_route.json, unrouted nets from the database
   set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
@@ -162,13 +450,13 @@ if {$stage eq "route"} {
 # RESULTS ROW
 if {$stage ni {synth route}} {
   fail "unknown stage $stage"
-  set row [lrepeat 9 ?]
+  set row [lrepeat 10 ?]
 } elseif {$design in {plt_top plt_ctl}} {
   check_triplication [dict get {plt_top u_ctl.u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
-set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %5s %9s %s}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %8s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
-  "BC hold" DRC unrouted result]"
+  "BC hold" "port lat" DRC unrouted result]"
 puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
