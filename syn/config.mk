@@ -21,10 +21,14 @@ export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
 # HIERARCHY
-# The instances of each module below are synthesized once and kept as instances. The voters
-# keep the configuration copies apart, and the region units are the bulk of the cells.
+# The instances of each module below are synthesized once and kept as instances. Every unit of
+# make pnr is kept, so plt_top has the same unit boundaries as the unit layouts and each cell name
+# starts with the instance name of its unit, which the boundary check in sta.tcl relies on. Inside
+# the units, the voters keep the configuration copies apart, and the mask banks and sweeps are
+# repeated bodies.
 export SYNTH_CANONICALIZE_TCL = $(PLT_ROOT)/syn/hierarchy.tcl
-export PLT_KEEP_MODULES       = plt_tmr_vote plt_cap plt_buf plt_mask_bank plt_mask_sweep
+export PLT_KEEP_MODULES       = plt_timebase plt_cap plt_buf plt_trig plt_match plt_frame plt_mask \
+                                plt_ctl plt_mask_bank plt_mask_sweep plt_tmr_vote
 
 # RAM MACROS
 RAM_MACROS = fakeram7_256x32 fakeram_256x64 fakeram7_2048x39

@@ -2,7 +2,10 @@
 # The slang frontend writes one module per instance. Instances whose bodies are equal apart from
 # names are mapped onto one module here. The modules in PLT_KEEP_MODULES then stay apart from
 # their parents, so each of their bodies is synthesized once and the three configuration voters
-# are never merged. The flow links the netlist flat, so the layout still holds every instance.
+# are never merged. A kept module may hold other kept modules (plt_mask holds plt_mask_bank), and
+# every module that is not kept is flattened into its nearest kept parent. The flow links the
+# netlist flat and joins the kept levels with "/", so a cell name starts with the instance names
+# of its kept parents (u_ctl/u_cfg_tmr.u_vote0/).
 
 # Bodies are compared with the private names numbered per module and without source locations.
 # The numbering is done on a saved copy, so the netlist keeps the names yosys gave it.
