@@ -117,15 +117,19 @@ proc port_latency {} {
 }
 
 # UNIT BOUNDARIES
-# A unit run times each port against a budget, the input and output delays of clk_ports, so a
-# path from unit A into unit B meets both unit runs only if the part in A (clock to output
-# included) arrives within B's input delay and the part in B (setup included) fits within A's
-# output delay. Before placement the clocks are ideal, and a unit run checks an input path as
-# input delay + part + setup <= T - U and an output path as part + output delay <= T - U, where
-# T is the period and U the setup uncertainty. Here the same path is timed once against T - U.
-# Both budgets hold when, at the first pin past the boundary, the arrival is at most the input
-# delay and the required time is at least T - U - output delay. U is taken once on each side
-# and must not be subtracted again.
+# A unit run times each port against a budget, the input and output delays of clk_ports. A path
+# from unit A into unit B therefore meets what both runs assumed only if the part in A (clock to
+# output included) arrives within B's input delay and the part in B (setup included) fits within
+# A's output delay. Before placement the clocks are ideal, and here the whole path is timed once
+# against T - U, where T is the period and U the setup uncertainty. Both budgets hold when, at the
+# first pin past the boundary, the arrival is at most the input delay and the required time is at
+# least T - U - output delay. U is taken once on each side and must not be subtracted again.
+#
+# The unit is the instance name in front of the first "/" of a cell name, because every unit is a
+# kept module. The glue of plt_top forms the group "top", which has no budgets of its own. The
+# input delay is checked where a unit receives and the output delay where a unit drives, so the
+# glue on a path, and a chip port delay where the path starts or ends in the glue, count in the
+# part that the unit sees beyond its own port.
 #
 # This covers setup to data pins at both corners, before placement, without wire delay and with
 # ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
@@ -150,68 +154,22 @@ proc read_budgets {} {
   return $budgets
 }
 
-# The units are the instances in the elaborated top module.
-proc unit_names {} {
-  set rtlil [read_report $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
-  set start [string first "\nmodule \\$::design\n" $rtlil]
-  set body [string range $rtlil $start [string first "\nend\n" $rtlil $start]]
-  set units [dict create]
-  foreach {line type name} [regexp -all -inline -line {^  cell \\(\S+) \\(\S+)$} $body] {
-    dict set units $name $type
-  }
-  return $units
+proc unit_of {inst} {
+  return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
 }
 
-proc name_unit {name units} {
-  set name [string map {\\ ""} $name]
-  foreach position [lmap pair [regexp -all -inline -indices {[./]} $name] {lindex $pair 0}] {
-    if {[dict exists $units [string range $name 0 $position-1]]} {
-      return [string range $name 0 $position-1]
-    }
-  }
-  return ""
-}
-
-# Units that an unnamed cell is reached from (in) or reaches (out), through unnamed cells only.
-proc net_units {net direction} {
-  set found {}
-  foreach pin [$net getITerms] {
-    if {$direction eq "in" ? [$pin isOutputSignal] : [$pin isInputSignal]} {
-      lappend found {*}[cell_units [$pin getInst] $direction]
-    }
-  }
-  return $found
-}
-
-proc cell_units {inst direction} {
-  if {[info exists ::owner($inst)]} {
-    return [list $::owner($inst)]
-  }
-  if {![info exists ::reach($direction,$inst)]} {
-    set found {}
-    foreach pin [$inst getITerms] {
-      set net [$pin getNet]
-      if {$net ne "NULL" && ($direction eq "in" ? [$pin isInputSignal] : [$pin isOutputSignal])} {
-        lappend found {*}[net_units $net $direction]
-      }
-    }
-    set ::reach($direction,$inst) [lsort -unique $found]
-  }
-  return $::reach($direction,$inst)
-}
-
-# Worst arrival and earliest required time at a pin in ps, over the paths through it that end
-# at a timed check, or nothing when no such path passes.
-proc pin_times {iterm} {
-  set pin [sta::find_pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"]
+# Worst arrival and earliest required time at a pin in ps, over both corners and the paths that
+# end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no check a
+# required time of 1e30 s.
+proc pin_times {pin} {
   set arrival -1e30
   set required 1e30
-  foreach vertex [$pin vertices] {
+  foreach vertex [[sta::find_pin $pin] vertices] {
     foreach rf {rise fall} {
       set paths [$vertex path_iterator $rf max]
       while {[$paths has_next]} {
         set path [$paths next]
-        if {abs([$path required]) < 1e-3} {
+        if {abs([$path required]) < 1} {
           set arrival [expr {max($arrival, [$path arrival] * 1e12)}]
           set required [expr {min($required, [$path required] * 1e12)}]
         }
@@ -222,153 +180,91 @@ proc pin_times {iterm} {
   return [expr {$required < 1e29 ? [list $arrival $required] : {}}]
 }
 
-proc unit_label {unit} {
-  return [expr {$unit eq "-" ? "(no unit)" : $unit}]
-}
-
 proc check_boundaries {} {
   set budgets [read_budgets]
-  set units [unit_names]
-  if {[dict size $units] < 2} {
-    fail "found [dict size $units] units in $::design"
-    return
-  }
-
-  # Flops, macros and the kept modules carry their unit as a name prefix, the combinational
-  # cells of the flattened units do not. An unnamed cell goes to a unit when it is reached from
-  # and reaches that unit only, or when it reaches one unit only and also reads it, or the
-  # converse. The rest is glue of the top module or logic that cannot be placed on one side,
-  # and it is counted on both sides of each boundary, which is the safe side for both budgets.
-  set block [ord::get_db_block]
-  array unset ::owner
-  array unset ::reach
-  set unnamed {}
-  foreach inst [$block getInsts] {
-    set unit [name_unit [$inst getName] $units]
-    if {$unit ne ""} {
-      set ::owner($inst) $unit
-    } else {
-      lappend unnamed $inst
-    }
-  }
-  set named [array size ::owner]
-  set placed {}
-  foreach inst $unnamed {
-    set sources [cell_units $inst in]
-    set sinks [cell_units $inst out]
-    set all [lsort -unique [concat $sources $sinks]]
-    set unit ""
-    if {[llength $all] == 1} {
-      set unit [lindex $all 0]
-    } elseif {[llength $sinks] == 1 && [lindex $sinks 0] in $sources} {
-      set unit [lindex $sinks 0]
-    } elseif {[llength $sources] == 1 && [lindex $sources 0] in $sinks} {
-      set unit [lindex $sources 0]
-    }
-    if {$unit ne "" && [dict get $units $unit] ni $::env(PLT_KEEP_MODULES)} {
-      lappend placed $inst $unit
-    }
-  }
-  array set ::owner $placed
-  set shared [expr {[llength $unnamed] - [llength $placed] / 2}]
-  puts "boundary cells: $named by name, [expr {[llength $placed] / 2}] by connectivity,\
-    $shared in no unit"
-
-  # Every load pin whose cell lies in another unit than the driver of its net is checked, on
-  # the input side when the load is in a unit and on the output side when the driver is.
   if {"?" in [dict values $budgets]} {
     return
   }
   dict with budgets {}
   sta::find_requireds
+
+  # every load pin in another group than the driver of its net
   set nets 0
   set over 0
-  set exact_over 0
-  set worst [dict create any -1e30 exact -1e30]
-  set pairs [dict create]
-  foreach net [$block getNets] {
+  set over_units 0
+  array set worst {all -1e30 units -1e30}
+  foreach net [[ord::get_db_block] getNets] {
     set driver ""
     set loads {}
     foreach iterm [$net getITerms] {
-      set inst [$iterm getInst]
-      set unit [expr {[info exists ::owner($inst)] ? $::owner($inst) : "-"}]
       if {[$iterm isOutputSignal]} {
-        set driver $unit
+        set driver [unit_of [$iterm getInst]]
       } elseif {[$iterm isInputSignal]} {
-        lappend loads $iterm $unit
+        lappend loads $iterm
       }
     }
-    set crossings {}
-    set excess -1e30
-    set exact_excess -1e30
-    foreach {iterm receiver} $loads {
-      if {$driver in [list "" $receiver] || [set times [pin_times $iterm]] eq ""} {
+    set crossed {}
+    set excess {all -1e30 units -1e30}
+    foreach iterm $loads {
+      set receiver [unit_of [$iterm getInst]]
+      set pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+      if {$driver in [list "" $receiver] || [set times [pin_times $pin]] eq ""} {
         continue
       }
       lassign $times arrival required
-      set driving [expr {$receiver eq "-" ? "-" : $arrival}]
-      set receiving [expr {$driver eq "-" ? "-" : $period - $uncertainty - $required}]
-      set pin_excess [expr {max($driving eq "-" ? -1e30 : $driving - $input,
-        $receiving eq "-" ? -1e30 : $receiving - $output)}]
-      set excess [expr {max($excess, $pin_excess)}]
-      set exact [expr {"-" ni [list $driver $receiver]}]
-      if {$exact} {
-        set exact_excess [expr {max($exact_excess, $pin_excess)}]
-      }
-      foreach kind [list any [expr {$exact ? "exact" : "any"}]] {
-        if {$pin_excess > [lindex [dict get $worst $kind] 0]} {
-          dict set worst $kind [list $pin_excess $driver $receiver $iterm $arrival \
-            [expr {$period - $uncertainty - $required}]]
+      set beyond [expr {$period - $uncertainty - $required}]
+      set driving [expr {$receiver eq "top" ? -1e30 : $arrival}]
+      set receiving [expr {$driver eq "top" ? -1e30 : $beyond}]
+      set pin_excess [expr {max($driving - $input, $receiving - $output)}]
+      foreach kind [list all [expr {"top" in [list $driver $receiver] ? "all" : "units"}]] {
+        dict set excess $kind [expr {max([dict get $excess $kind], $pin_excess)}]
+        if {$pin_excess > [lindex $worst($kind) 0]} {
+          set worst($kind) [list $pin_excess $driver $receiver $pin $arrival $beyond]
         }
       }
-      set pair [regsub -all {\[\d+\]} "[unit_label $driver] -> [unit_label $receiver]" {[*]}]
-      foreach value [list $driving $receiving] key {driving receiving} {
-        if {$value ne "-" && (![dict exists $pairs $pair $key] \
-            || $value > [dict get $pairs $pair $key])} {
-          dict set pairs $pair $key $value
-        }
+
+      set pair [regsub -all {\[\d+\]} "$driver -> $receiver" {[*]}]
+      if {![info exists count($pair)]} {
+        set count($pair) 0
+        set most($pair,driving) -1e30
+        set most($pair,receiving) -1e30
       }
-      lappend crossings $pair
+      set most($pair,driving) [expr {max($most($pair,driving), $driving)}]
+      set most($pair,receiving) [expr {max($most($pair,receiving), $receiving)}]
+      lappend crossed $pair
     }
-    if {[llength $crossings] > 0} {
+    if {[llength $crossed] > 0} {
       incr nets
-      foreach pair [lsort -unique $crossings] {
-        dict set pairs $pair nets [expr {[dict exists $pairs $pair nets] \
-          ? [dict get $pairs $pair nets] + 1 : 1}]
+      foreach pair [lsort -unique $crossed] {
+        incr count($pair)
       }
-      if {$excess > 0} {
-        incr over
-      }
-      if {$exact_excess > 0} {
-        incr exact_over
-      }
+      incr over [expr {[dict get $excess all] > 0}]
+      incr over_units [expr {[dict get $excess units] > 0}]
     }
   }
-  dict for {pair values} $pairs {
+
+  # per pair table and counts
+  foreach pair [lsort [array names count]] {
     set parts [lmap key {driving receiving} {
-      expr {[dict exists $values $key] ? [format %.0f [dict get $values $key]] : "-"}}]
-    puts "boundary [format {%-36s %6s nets, driving %5s ps, receiving %5s ps} $pair \
-      [dict get $values nets] {*}$parts]"
+      expr {$most($pair,$key) < -1e29 ? "-" : round($most($pair,$key))}}]
+    puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
+      {*}$parts]"
   }
   puts "boundary budgets: input [format %.0f $input] ps, output [format %.0f $output] ps,\
-    nets checked: $nets,\
-    over budget: $over, of which between two units: $exact_over"
+    nets checked: $nets, over budget: $over, of which between two units: $over_units"
   if {$nets == 0} {
     fail "no boundary net checked"
     return
   }
 
-  # The parts are given at the pin past the boundary, whichever budgets apply there.
-  dict for {kind values} $worst {
-    if {[llength $values] == 1} {
-      continue
+  # worst paths, with both parts given at the pin past the boundary
+  foreach kind {all units} title {"" " between two units"} {
+    if {[llength $worst($kind)] > 1} {
+      lassign $worst($kind) pin_excess driver receiver pin driving receiving
+      puts "worst boundary path$title: $driver -> $receiver at $pin,\
+        driving part [format %.0f $driving] ps, receiving part [format %.0f $receiving] ps"
+      report_checks -through [sta::find_pin $pin] -path_delay max -format full
     }
-    lassign $values excess driver receiver iterm driving receiving
-    set name "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
-    puts "worst boundary path[expr {$kind eq "exact" ? " between two units" : ""}]:\
-      [unit_label $driver] -> [unit_label $receiver] at $name, driving part\
-      [format %.0f $driving] ps, receiving part [format %.0f $receiving] ps"
-    report_checks -through [sta::find_pin $name] -path_delay max -format full
   }
   if {$over > 0} {
     fail "$over boundary nets over their port budgets"
@@ -452,7 +348,7 @@ if {$stage ni {synth route}} {
   fail "unknown stage $stage"
   set row [lrepeat 10 ?]
 } elseif {$design in {plt_top plt_ctl}} {
-  check_triplication [dict get {plt_top u_ctl.u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
+  check_triplication [dict get {plt_top u_ctl/u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
 set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %8s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
