@@ -100,20 +100,197 @@ proc check_triplication {prefix} {
   }
 }
 
+# PORT CLOCK LATENCY
+# cts.tcl prints the latency it gives clk_ports into the CTS log, and the final SDC must still
+# carry it, because the slack of every port path depends on it.
+proc port_latency {} {
+  set log [read_report $::env(LOG_DIR)/4_1_cts.log]
+  set pattern {^port clock latency: ([0-9.]+) ps over \d+ clock pins$}
+  set latency [figure $log $pattern "the port clock latency in the CTS log"]
+  set sdc [read_report $::env(RESULTS_DIR)/6_final.sdc]
+  set pattern {^set_clock_latency -source ([0-9.]+) \[get_clocks \{clk_ports\}\]$}
+  set final [figure $sdc $pattern "the port clock latency in 6_final.sdc"]
+  if {"?" ni [list $latency $final] && abs($latency - $final) > 0.05} {
+    fail "port clock latency $final ps in 6_final.sdc differs from $latency ps in the CTS log"
+  }
+  return $latency
+}
+
+# UNIT BOUNDARIES
+# A unit run times each port against a budget, the input and output delays of clk_ports. A path
+# from unit A into unit B therefore meets what both runs assumed only if the part in A (clock to
+# output included) arrives within B's input delay and the part in B (setup included) fits within
+# A's output delay. Before placement the clocks are ideal, and here the whole path is timed once
+# against T - U, where T is the period and U the setup uncertainty. Both budgets hold when, at the
+# first pin past the boundary, the arrival is at most the input delay and the required time is at
+# least T - U - output delay. U is taken once on each side and must not be subtracted again.
+#
+# The unit is the instance name in front of the first "/" of a cell name, because every unit is a
+# kept module. The glue of plt_top forms the group "top", which has no budgets of its own. The
+# input delay is checked where a unit receives and the output delay where a unit drives, so the
+# glue on a path, and a chip port delay where the path starts or ends in the glue, count in the
+# part that the unit sees beyond its own port.
+#
+# This covers setup to data pins at both corners, before placement, without wire delay and with
+# ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
+# them, the resets or the asynchronous inputs, and it checks the budgets, not the whole path,
+# whose slack is in the row.
+proc read_budgets {} {
+  set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
+  set budgets [dict create]
+  dict set budgets period [figure $sdc {^create_clock -name clk -period ([0-9.]+) } "the period"]
+  dict set budgets uncertainty [figure $sdc {^set_clock_uncertainty -setup ([0-9.]+) clk$} \
+    "the setup uncertainty of clk"]
+  foreach {key command} {input set_input_delay output set_output_delay} {
+    set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
+    set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
+      set value}]]
+    if {[llength $values] != 1} {
+      fail "found [llength $values] different $command values on clk_ports instead of one"
+      set values ?
+    }
+    dict set budgets $key $values
+  }
+  return $budgets
+}
+
+proc unit_of {inst} {
+  return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
+}
+
+# Worst arrival and earliest required time at a pin in ps, over both corners and the paths that
+# end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no check a
+# required time of 1e30 s.
+proc pin_times {pin} {
+  set arrival -1e30
+  set required 1e30
+  foreach vertex [[sta::find_pin $pin] vertices] {
+    foreach rf {rise fall} {
+      set paths [$vertex path_iterator $rf max]
+      while {[$paths has_next]} {
+        set path [$paths next]
+        if {abs([$path required]) < 1} {
+          set arrival [expr {max($arrival, [$path arrival] * 1e12)}]
+          set required [expr {min($required, [$path required] * 1e12)}]
+        }
+      }
+      $paths finish
+    }
+  }
+  return [expr {$required < 1e29 ? [list $arrival $required] : {}}]
+}
+
+proc check_boundaries {} {
+  set budgets [read_budgets]
+  if {"?" in [dict values $budgets]} {
+    return
+  }
+  dict with budgets {}
+  sta::find_requireds
+
+  # every load pin in another group than the driver of its net
+  set nets 0
+  set over 0
+  set over_units 0
+  array set worst {all -1e30 units -1e30}
+  foreach net [[ord::get_db_block] getNets] {
+    set driver ""
+    set loads {}
+    foreach iterm [$net getITerms] {
+      if {[$iterm isOutputSignal]} {
+        set driver [unit_of [$iterm getInst]]
+      } elseif {[$iterm isInputSignal]} {
+        lappend loads $iterm
+      }
+    }
+    set crossed {}
+    set excess {all -1e30 units -1e30}
+    foreach iterm $loads {
+      set receiver [unit_of [$iterm getInst]]
+      set pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
+      if {$driver in [list "" $receiver] || [set times [pin_times $pin]] eq ""} {
+        continue
+      }
+      lassign $times arrival required
+      set beyond [expr {$period - $uncertainty - $required}]
+      set driving [expr {$receiver eq "top" ? -1e30 : $arrival}]
+      set receiving [expr {$driver eq "top" ? -1e30 : $beyond}]
+      set pin_excess [expr {max($driving - $input, $receiving - $output)}]
+      foreach kind [list all [expr {"top" in [list $driver $receiver] ? "all" : "units"}]] {
+        dict set excess $kind [expr {max([dict get $excess $kind], $pin_excess)}]
+        if {$pin_excess > [lindex $worst($kind) 0]} {
+          set worst($kind) [list $pin_excess $driver $receiver $pin $arrival $beyond]
+        }
+      }
+
+      set pair [regsub -all {\[\d+\]} "$driver -> $receiver" {[*]}]
+      if {![info exists count($pair)]} {
+        set count($pair) 0
+        set most($pair,driving) -1e30
+        set most($pair,receiving) -1e30
+      }
+      set most($pair,driving) [expr {max($most($pair,driving), $driving)}]
+      set most($pair,receiving) [expr {max($most($pair,receiving), $receiving)}]
+      lappend crossed $pair
+    }
+    if {[llength $crossed] > 0} {
+      incr nets
+      foreach pair [lsort -unique $crossed] {
+        incr count($pair)
+      }
+      incr over [expr {[dict get $excess all] > 0}]
+      incr over_units [expr {[dict get $excess units] > 0}]
+    }
+  }
+
+  # per pair table and counts
+  foreach pair [lsort [array names count]] {
+    set parts [lmap key {driving receiving} {
+      expr {$most($pair,$key) < -1e29 ? "-" : round($most($pair,$key))}}]
+    puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
+      {*}$parts]"
+  }
+  puts "boundary budgets: input [format %.0f $input] ps, output [format %.0f $output] ps,\
+    nets checked: $nets, over budget: $over, of which between two units: $over_units"
+  if {$nets == 0} {
+    fail "no boundary net checked"
+    return
+  }
+
+  # worst paths, with both parts given at the pin past the boundary
+  foreach kind {all units} title {"" " between two units"} {
+    if {[llength $worst($kind)] > 1} {
+      lassign $worst($kind) pin_excess driver receiver pin driving receiving
+      puts "worst boundary path$title: $driver -> $receiver at $pin,\
+        driving part [format %.0f $driving] ps, receiving part [format %.0f $receiving] ps"
+      report_checks -through [sta::find_pin $pin] -path_delay max -format full
+    }
+  }
+  if {$over > 0} {
+    fail "$over boundary nets over their port budgets"
+  }
+}
+
 # SYNTHESIZED NETLIST
 # Hold is left to the layout, which repairs it after the clock tree is built, and resets are
 # unbuffered before placement, so only setup to data pins is timed here.
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   sta::set_recovery_removal_checks_enabled 0
+
+  # cells and area from synth_stat.txt
   set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
   set stat [string range $stat [expr {max([string first "=== design hierarchy" $stat], 0)}] end]
   set cells [figure $stat {^\s+(\d+)\s+\S+\s+cells$} "the cell count"]
   set area [figure $stat "^\\s+Chip area for (?:top )?module '\\\\$design': (\[0-9.\]+)$" "the area"]
+
+  # macros from the database, slack from OpenSTA
   set macros [llength [lsearch -all [lmap inst [[ord::get_db_block] getInsts] {
     [$inst getMaster] isBlock}] 1]]
   set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
-    [slack BC max] - - -]
+    [slack BC max] - - - -]
+
+  check_boundaries
 }
 
 # ROUTED LAYOUT
@@ -121,6 +298,8 @@ if {$stage eq "route"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
+
+  # cells, macros and area from 6_report.json
   set figures [metrics 6_report.json finish__design__instance__count__stdcell \
     finish__design__instance__count__class:tap_cell finish__design__instance__count__macros \
     finish__design__instance__area__stdcell finish__design__instance__area__macros]
@@ -130,6 +309,8 @@ if {$stage eq "route"} {
     set row [list [expr {int($stdcells - $taps)}] [expr {int($macros)}] \
       [expr {round($stdcell_area + $macro_area)}]]
   }
+
+  # slack from OpenSTA on the routed database, checked against 6_report.json
   lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
   set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
   foreach check {setup hold} worst $flow column {3 4} {
@@ -143,6 +324,9 @@ if {$stage eq "route"} {
     }
   }
 
+  lappend row [port_latency]
+
+  # DRC from 5_2_route.json, unrouted nets from the database
   set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
@@ -162,13 +346,13 @@ if {$stage eq "route"} {
 # RESULTS ROW
 if {$stage ni {synth route}} {
   fail "unknown stage $stage"
-  set row [lrepeat 9 ?]
+  set row [lrepeat 10 ?]
 } elseif {$design in {plt_top plt_ctl}} {
-  check_triplication [dict get {plt_top u_ctl.u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
+  check_triplication [dict get {plt_top u_ctl/u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
-set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %5s %9s %s}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %8s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
-  "BC hold" DRC unrouted result]"
+  "BC hold" "port lat" DRC unrouted result]"
 puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
