@@ -311,3 +311,63 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - Every allocation claims its window. The claim clears the last-reader flag in the fetch register,
        in the walker's queued requests and in its delivery tags.
      - ``unit-extract``, ``unit-match``, ``burst_l100_w8``
+
+Review of the sign-off constraints and test hooks
+-------------------------------------------------
+
+The layout constraints were read against the assembled block, and the product RTL against what is
+synthesized. Rows S1 and S2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Row S3 is a finding
+of the boundary check that the fix of S1 made possible, and it is open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A unit layout timed its ports from the ideal ``clk_i`` edge while its own clock tree reached its
+       flops 400 to 450 ps later at WC. Input paths took the insertion delay as setup margin, and the
+       clock-tree step paid it back with hold buffers on them, 5,032 in ``plt_mask`` and 694 in
+       ``plt_buf``, 18 of them on the worst setup path of ``plt_buf``.
+     - high
+     - Ports are timed against the virtual clock ``clk_ports``. After the clock tree is built, its source
+       latency is set to the mean insertion delay of the unit's own tree at WC, and only then is timing
+       repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
+     - ``make pnr PNR_UNIT=plt_buf``: 83 hold buffers after the clock tree, latency 392.8 ps
+   * - S2
+     - No clock uncertainty was set, so every slack figure had no margin for jitter or for the tree of
+       the assembled block.
+     - medium
+     - 100 ps setup and 20 ps hold uncertainty on both clocks.
+     - ``make pnr``, ``make synth``
+   * - S3
+     - The unit runs give every port 600 ps input and 600 ps output delay. These compose only if the
+       part of a boundary path in the driving unit stays within 600 ps and the part in the receiving
+       unit within 600 ps. On the netlist of ``make synth``, 447 of 2,283 boundary nets are over, the
+       worst with 1,355 ps of logic past the ``plt_timebase`` port, and three driving parts exceed
+       600 ps because the time base passes through ``plt_match`` into ``plt_buf`` and ``psel_i`` through
+       ``plt_ctl`` into ``plt_mask``.
+     - high
+     - Open. A split of the budgets alone does not fix it, because the paths that pass through a unit
+       exceed any input budget that leaves room for the receiving logic. The pass-through paths must be
+       registered, or the block laid out with those units together.
+     - ``make synth`` (fails)
+   * - T1
+     - The triplicated register and its voter had upset and glitch nets and a voter port that existed
+       only when ``SYNTHESIS`` was undefined, so the simulated RTL was not the synthesized RTL.
+     - medium
+     - The nets and the port are removed. Testbenches flip a copy flop by force and release just after
+       an edge, and glitch a voter by forcing its inputs. The register's assertions treat a copy that
+       differs from what it loaded as an upset.
+     - ``unit-ctl``, ``counters_tmr``
+   * - T2
+     - ``plt_top`` and ``plt_tmr_vote`` had no assertions.
+     - low
+     - ``plt_top`` asserts the port rules of the specification (link handshake, accept pulse, busy from the
+       levels, APB response and error cases, known outputs). The voter asserts that its vote is the
+       majority of its inputs.
+     - ``make top``, ``unit-ctl``
