@@ -352,9 +352,10 @@ of the boundary check that the fix of S1 made possible, and it is open.
        600 ps because the time base passes through ``plt_match`` into ``plt_buf`` and ``psel_i`` through
        ``plt_ctl`` into ``plt_mask``.
      - high
-     - Open. A split of the budgets alone does not fix it, because the paths that pass through a unit
-       exceed any input budget that leaves room for the receiving logic. The pass-through paths must be
-       registered, or the block laid out with those units together.
+     - Open. Budgets that add up to the period less the uncertainty (900 ps input and 1,500 ps output,
+       say) would pass before placement, but the laid-out ``plt_buf`` already needs 1,680 ps from
+       ``tb_i`` to its next pointers. The pass-through paths and the time-base fan-out in ``plt_buf``
+       must be registered, or those units laid out together.
      - ``make synth`` (fails)
    * - T1
      - The triplicated register and its voter had upset and glitch nets and a voter port that existed
