@@ -1,4 +1,4 @@
-// Trigger queue, skipped events, window close, holds and trailer seal.
+// Window close, reads, holds and trailer seal around the trigger queue.
 `include "plt_assert.svh"
 
 module plt_match
@@ -39,12 +39,6 @@ module plt_match
   localparam int unsigned AgeW = 9;  // bins since E, saturating
   localparam int unsigned OffsetW = AgeW + 1;
   localparam int unsigned QueueIdxW = $clog2(QueueDepth);
-  // Records past SkipDepth are kept for accepts that cannot repeat on the youngest event held,
-  // after a sync or when its repeat count is full.
-  localparam int unsigned RecordDepth = 2 * SkipDepth;
-  localparam int unsigned SkipIdxW = $clog2(RecordDepth);
-  localparam int unsigned SkipLevelW = $clog2(RecordDepth + 1);
-  localparam int unsigned OrderW = $clog2(QueueDepth + RecordDepth) + 1;
   localparam int unsigned RepeatW = EventW;
   localparam int unsigned WindowIdxW = $clog2(WindowMax);
   localparam int unsigned SettleCycles = 3;
@@ -53,33 +47,6 @@ module plt_match
 
   typedef logic [AgeW-1:0] age_t;
   typedef logic [WindowMax-1:0] bin_mask_t;
-
-  // Fixed at the accept
-  typedef struct packed {
-    logic [OrderW-1:0] order;
-    logic [EventW-1:0] event_num;
-    logic [BinW-1:0] end_bin;
-    logic [WindowW-1:0] window;
-    logic [LateLimitW-1:0] late_limit;
-  } entry_info_t;
-
-  typedef struct packed {
-    logic [OrderW-1:0] order;
-    logic [EventW-1:0] event_num;
-    logic [BinW-1:0] end_bin;
-    logic [WindowW-1:0] window;
-  } skip_info_t;
-
-  typedef struct packed {
-    logic valid;
-    logic [EventW-1:0] event_num;
-    logic [BinW-1:0] end_bin;
-    logic [WindowW-1:0] window;
-    logic [LateLimitW-1:0] late_limit;
-    logic [BinW-1:0] age;
-    bin_mask_t lost;
-    bin_mask_t covered;
-  } accept_stage_t;
 
   function automatic bin_mask_t window_mask(logic [WindowW-1:0] window);
     bin_mask_t mask;
@@ -93,56 +60,26 @@ module plt_match
     return (age == '1) ? age : age + 1'b1;
   endfunction
 
-  // ACCEPT STAGE
-  accept_stage_t accept_d, accept_q;
-  logic [EventW-1:0] event_base;
-  logic [EventW-1:0] event_step;  // numbers taken in the cycle
-  logic [EventW-1:0] event_count_d, event_count_q;
+  // TRIGGER QUEUE
+  queued_accept_t accept_q;
+  logic alloc_entry;
+  logic [QueueIdxW-1:0] head_q, tail_q, write_q;
+  logic [QueueDepth-1:0] valid_q;
+  entry_window_t [QueueDepth-1:0] info_q;
+  logic [QueueDepth-1:0] sync_entries;
 
-  // QUEUE
-  logic [QueueDepth-1:0] valid_q, valid_d;
+  // ENTRY WINDOWS
   logic [QueueDepth-1:0] closed_q, closed_d;
   logic [QueueDepth-1:0] fetched_q, fetched_d;
-  logic [QueueDepth-1:0] written_q, written_d;
-  entry_info_t [QueueDepth-1:0] info_q, info_d;
   age_t [QueueDepth-1:0] age_q, age_d;
   bin_mask_t [QueueDepth-1:0] lost_q, lost_d;  // never requested
   bin_mask_t [QueueDepth-1:0] truncated_q, truncated_d;  // from stream status
   bin_mask_t [QueueDepth-1:0] late_q, late_d;
   bin_mask_t [QueueDepth-1:0] expiring_q, expiring_d;  // bin of age 127
   logic [QueueDepth-1:0][HitCountW-1:0] hit_count_q, hit_count_d;
-  logic [QueueDepth-1:0][RepeatW-1:0] repeat_q, repeat_d;
-  logic [QueueIdxW-1:0] head_q, tail_q, fetch_q, write_q;
-  logic [QueueLevelW-1:0] count_q;
-  logic draining_q;  // sealed entry whose repeated frames are still being written
-  logic seal_written;
-  logic release_entry;
-  logic queue_full;
-  logic alloc_entry;
-  logic alloc_skip;
-  logic alloc_repeat;
-  logic repeat_ok;
-  logic youngest_fresh_q;  // no sync since the youngest event held was allocated
-  logic [QueueLevelW-1:0] count_next;
-  logic [QueueIdxW-1:0] youngest_entry;
+  logic [QueueIdxW-1:0] fetch_q;
 
-  // SKIP RECORDS
-  skip_info_t [RecordDepth-1:0] skip_info_q;
-  logic [RecordDepth-1:0][RepeatW-1:0] skip_repeat_q;
-  logic [SkipIdxW-1:0] skip_head_q, skip_tail_q;
-  logic [SkipLevelW-1:0] skip_level_q;
-  logic skip_full;
-  logic record_full;
-  logic [SkipLevelW-1:0] skip_level_next;
-  logic skip_pop;
-  logic [SkipIdxW-1:0] youngest_skip;
-
-  // FRAME ORDER
-  logic [OrderW-1:0] item_order_q;  // next item to be created
-  logic [OrderW-1:0] next_order_q;  // next item to be written
-  logic youngest_is_skip_q;
-  logic entry_is_next;
-  logic skip_is_next;
+  // WRITER ITEMS
   logic item_valid;
   logic item_skip;
   logic [EventW-1:0] item_event;
@@ -156,8 +93,6 @@ module plt_match
   bin_mask_t entry_truncated;
 
   // SYNC
-  logic sync_q;
-  logic [QueueDepth-1:0] sync_entries_q;
   bin_mask_t [QueueDepth-1:0] young;
   bin_mask_t [QueueDepth-1:0] completed;
   bin_mask_t delivered_all;
@@ -189,7 +124,6 @@ module plt_match
   logic body_trailer_done;
   header0_t body_header;
   logic [FramePendingW-1:0] frame_pending_q;
-  logic skipped_q;
 
   // SORTER LINKS
   logic merge_valid;
@@ -199,92 +133,52 @@ module plt_match
   walk_beat_t sorted_beat;
   logic sorted_ready;
 
-  // COVERAGE
-  logic [NumSlots-1:0] coverage_q, coverage_d;
-
   logic unused_inputs;
 
-  // ACCEPT
-  // A vetoed edge takes its number ahead of a master accept in the same cycle, because the
-  // repeat rule below treats the vetoed number as a gap before the next accept.
-  assign event_base = tb_i.sync ? '0 : event_count_q;
-  assign event_step = EventW'(accept_vetoed_i) + EventW'(accept_i.valid);
-  assign event_count_d = event_base + event_step;
+  // TRIGGER QUEUE
+  plt_match_queue #(
+      .QueueDepth(QueueDepth),
+      .SkipDepth (SkipDepth)
+  ) u_queue (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .tb_i            (tb_i),
+      .accept_i        (accept_i),
+      .accept_vetoed_i (accept_vetoed_i),
+      .accept_o        (accept_q),
+      .alloc_o         (alloc_entry),
+      .tail_o          (tail_q),
+      .head_o          (head_q),
+      .write_o         (write_q),
+      .valid_o         (valid_q),
+      .info_o          (info_q),
+      .sync_entries_o  (sync_entries),
+      .closed_i        (closed_q),
+      .seal_done_i     (seal_done),
+      .queue_high_o    (queue_high_o),
+      .queue_level_o   (queue_level_o),
+      .accept_room_o   (accept_room_o),
+      .item_valid_o    (item_valid),
+      .item_skip_o     (item_skip),
+      .item_event_o    (item_event),
+      .item_end_bin_o  (item_end_bin),
+      .item_window_o   (item_window),
+      .item_repeat_o   (item_repeat),
+      .item_done_i     (item_done),
+      .item_done_skip_i(item_done_skip),
+      .coverage_o      (coverage_o),
+      .skipped_o       (skipped_o)
+  );
 
+  // ENTRY WINDOWS
   always_comb begin
-    accept_d = '0;
-    accept_d.valid = accept_i.valid;
-    accept_d.event_num = event_base + EventW'(accept_vetoed_i);
-    accept_d.end_bin = accept_i.bin - BinW'(accept_i.latency);
-    accept_d.window = accept_i.window;
-    accept_d.late_limit = accept_i.late_limit;
-    accept_d.age = tb_i.bin - accept_d.end_bin;
-    for (int k = 0; k < WindowMax; k++) begin
-      if (k < int'(accept_d.window)) begin
-        accept_d.lost[k] = !tb_i.live_any
-            || (AgeW'(accept_d.age) + AgeW'(k) > AgeW'(tb_i.live_max));
-        accept_d.covered[k] = (AgeW'(accept_d.age) + AgeW'(k) < AgeW'(Horizon - 1));
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      accept_q <= '0;
-      event_count_q <= '0;
-    end else begin
-      accept_q <= accept_d;
-      event_count_q <= event_count_d;
-    end
-  end
-
-  // ALLOCATION
-  // A repeat continues the numbers of the youngest event held, so it is taken only if no sync and
-  // no vetoed edge came since that event and its repeat count has room. Otherwise a spare record
-  // starts a new run.
-  assign queue_full = (count_q == QueueLevelW'(QueueDepth));
-  assign skip_full = (skip_level_q >= SkipLevelW'(SkipDepth));
-  assign record_full = (skip_level_q == SkipLevelW'(RecordDepth));
-  assign youngest_entry = tail_q - 1'b1;
-  assign youngest_skip = skip_tail_q - 1'b1;
-  assign repeat_ok = youngest_fresh_q && (youngest_is_skip_q ?
-      (skip_repeat_q[youngest_skip] != '1) : (repeat_q[youngest_entry] != '1));
-  assign alloc_entry = accept_q.valid && !queue_full;
-  assign alloc_skip = accept_q.valid && queue_full && !record_full && (!skip_full || !repeat_ok);
-  assign alloc_repeat = accept_q.valid && queue_full && !alloc_skip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      youngest_fresh_q <= 1'b0;
-    end else if (tb_i.sync || accept_vetoed_i) begin
-      youngest_fresh_q <= 1'b0;
-    end else if (alloc_entry || alloc_skip) begin
-      youngest_fresh_q <= 1'b1;
-    end
-  end
-
-  // ROOM FOR AN ACCEPT
-  // The trigger unit issues an accept only while this is high. It counts this cycle's allocation
-  // but no release, and accepts come at least two cycles apart, so an accept issued now finds at
-  // least this much room when it is allocated two cycles later.
-  assign count_next = count_q + QueueLevelW'(alloc_entry);
-  assign skip_level_next = skip_level_q + SkipLevelW'(alloc_skip);
-  assign accept_room_o = (count_next != QueueLevelW'(QueueDepth))
-      || (skip_level_next != SkipLevelW'(RecordDepth));
-
-  // PER-ENTRY STATE
-  always_comb begin
-    valid_d = valid_q;
     closed_d = closed_q;
     fetched_d = fetched_q;
-    written_d = written_q;
-    info_d = info_q;
     age_d = age_q;
     lost_d = lost_q;
     truncated_d = truncated_q;
     late_d = late_q;
     hit_count_d = hit_count_q;
-    repeat_d = repeat_q;
 
     for (int i = 0; i < QueueDepth; i++) begin
       if (tb_i.tick) begin
@@ -296,7 +190,7 @@ module plt_match
       if (tb_i.tick && |expire_late_i) begin
         late_d[i] = late_d[i] | expiring_q[i];
       end
-      if (sync_q && sync_entries_q[i]) begin
+      if (sync_entries[i]) begin
         late_d[i] = late_d[i] | young[i];
         lost_d[i] = lost_d[i] | (window_mask(info_q[i].window) & ~completed[i]);
       end
@@ -310,38 +204,15 @@ module plt_match
       hit_count_d[write_q] = entry_hit_count;
       truncated_d[write_q] = truncated_q[write_q] | entry_truncated;
     end
-    if (item_done && !item_done_skip) begin
-      written_d[write_q] = 1'b1;
-    end
-
-    if (seal_done) begin
-      valid_d[head_q] = 1'b0;
-    end
-
-    // The repeat goes to the youngest item in accept order. That is a queue entry when a slot
-    // was freed and taken again after the records filled up.
-    if (alloc_repeat && !youngest_is_skip_q) begin
-      repeat_d[youngest_entry] = repeat_q[youngest_entry] + 1'b1;
-    end
 
     if (alloc_entry) begin
-      valid_d[tail_q] = 1'b1;
       closed_d[tail_q] = 1'b0;
       fetched_d[tail_q] = 1'b0;
-      written_d[tail_q] = 1'b0;
-      info_d[tail_q] = '{
-          order: item_order_q,
-          event_num: accept_q.event_num,
-          end_bin: accept_q.end_bin,
-          window: accept_q.window,
-          late_limit: accept_q.late_limit
-      };
       age_d[tail_q] = AgeW'(accept_q.age) + AgeW'(tb_i.tick);
       lost_d[tail_q] = accept_q.lost;
       truncated_d[tail_q] = '0;
       late_d[tail_q] = '0;
       hit_count_d[tail_q] = '0;
-      repeat_d[tail_q] = '0;
     end
   end
 
@@ -357,151 +228,32 @@ module plt_match
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
       closed_q <= '0;
       fetched_q <= '0;
-      written_q <= '0;
-      info_q <= '0;
       age_q <= '0;
       lost_q <= '0;
       truncated_q <= '0;
       late_q <= '0;
       expiring_q <= '0;
       hit_count_q <= '0;
-      repeat_q <= '0;
     end else begin
-      valid_q <= valid_d;
       closed_q <= closed_d;
       fetched_q <= fetched_d;
-      written_q <= written_d;
-      info_q <= info_d;
       age_q <= age_d;
       lost_q <= lost_d;
       truncated_q <= truncated_d;
       late_q <= late_d;
       expiring_q <= expiring_d;
       hit_count_q <= hit_count_d;
-      repeat_q <= repeat_d;
     end
   end
 
-  // QUEUE POINTERS
+  // FETCH POINTER
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      tail_q  <= '0;
       fetch_q <= '0;
-      write_q <= '0;
-      count_q <= '0;
-    end else begin
-      if (alloc_entry) begin
-        tail_q <= tail_q + 1'b1;
-      end
-      if (seal_done) begin
-        head_q <= head_q + 1'b1;
-      end
-      if (fetch_done) begin
-        fetch_q <= fetch_q + 1'b1;
-      end
-      if (item_done && !item_done_skip) begin
-        write_q <= write_q + 1'b1;
-      end
-      count_q <= count_q + QueueLevelW'(alloc_entry) - QueueLevelW'(release_entry);
-    end
-  end
-
-  // RELEASE
-  // A trailer is sealed once its reserve is written, but the writer can still be on the repeated
-  // frames of that entry. The slot is released only when both are done, so a new accept cannot take
-  // it while the writer still owns it.
-  assign seal_written = written_q[head_q] || (item_done && !item_done_skip && (write_q == head_q));
-  assign release_entry = (seal_done && seal_written)
-      || (draining_q && item_done && !item_done_skip);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      draining_q <= 1'b0;
-    end else if (seal_done && !seal_written) begin
-      draining_q <= 1'b1;
-    end else if (item_done && !item_done_skip) begin
-      draining_q <= 1'b0;
-    end
-  end
-
-  assign queue_level_o = count_q;
-  assign queue_high_o = (count_q >= QueueLevelW'(QueueBusyLevel));
-
-  // SKIP RECORDS
-  // Kept in flops rather than plt_fifo because the youngest record's repeat count is
-  // incremented in place while the queue and the records are both full.
-  assign skip_pop = item_done && item_done_skip;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      skip_info_q   <= '0;
-      skip_repeat_q <= '0;
-      skip_head_q   <= '0;
-      skip_tail_q   <= '0;
-      skip_level_q  <= '0;
-    end else begin
-      if (alloc_skip) begin
-        skip_info_q[skip_tail_q] <= '{
-            order: item_order_q,
-            event_num: accept_q.event_num,
-            end_bin: accept_q.end_bin,
-            window: accept_q.window
-        };
-        skip_repeat_q[skip_tail_q] <= '0;
-        skip_tail_q <= skip_tail_q + 1'b1;
-      end
-      if (alloc_repeat && youngest_is_skip_q) begin
-        skip_repeat_q[youngest_skip] <= skip_repeat_q[youngest_skip] + 1'b1;
-      end
-      if (skip_pop) begin
-        skip_head_q <= skip_head_q + 1'b1;
-      end
-      skip_level_q <= skip_level_q + SkipLevelW'(alloc_skip) - SkipLevelW'(skip_pop);
-    end
-  end
-
-  // FRAME ORDER
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      item_order_q <= '0;
-      next_order_q <= '0;
-      youngest_is_skip_q <= 1'b0;
-      skipped_q <= 1'b0;
-    end else begin
-      if (alloc_entry || alloc_skip) begin
-        item_order_q <= item_order_q + 1'b1;
-        youngest_is_skip_q <= alloc_skip;
-      end
-      if (item_done) begin
-        next_order_q <= next_order_q + 1'b1;
-      end
-      skipped_q <= alloc_skip || alloc_repeat;
-    end
-  end
-
-  assign skipped_o = skipped_q;
-
-  assign entry_is_next = valid_q[write_q] && !written_q[write_q]
-      && (info_q[write_q].order == next_order_q);
-  assign skip_is_next = (skip_level_q != '0) && (skip_info_q[skip_head_q].order == next_order_q);
-  assign item_valid = skip_is_next || (entry_is_next && closed_q[write_q]);
-  assign item_skip = skip_is_next;
-
-  always_comb begin
-    if (skip_is_next) begin
-      item_event   = skip_info_q[skip_head_q].event_num;
-      item_end_bin = skip_info_q[skip_head_q].end_bin;
-      item_window  = skip_info_q[skip_head_q].window;
-      item_repeat  = skip_repeat_q[skip_head_q];
-    end else begin
-      item_event   = info_q[write_q].event_num;
-      item_end_bin = info_q[write_q].end_bin;
-      item_window  = info_q[write_q].window;
-      item_repeat  = repeat_q[write_q];
+    end else if (fetch_done) begin
+      fetch_q <= fetch_q + 1'b1;
     end
   end
 
@@ -523,20 +275,6 @@ module plt_match
         completed[i] = delivered_all;
       end else begin
         completed[i] = '0;
-      end
-    end
-  end
-
-  // A sync is applied one cycle late, when no tick can fall, to every entry that was pending
-  // in the sync cycle, including one allocated in that cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sync_q <= 1'b0;
-      sync_entries_q <= '0;
-    end else begin
-      sync_q <= tb_i.sync;
-      if (tb_i.sync) begin
-        sync_entries_q <= valid_d;
       end
     end
   end
@@ -745,41 +483,12 @@ module plt_match
   assign seal_data_o = seal_data_q;
   assign frame_o = (frame_pending_q != '0);
 
-  // COVERAGE
-  always_comb begin
-    coverage_d = coverage_q;
-    if (tb_i.sync) begin
-      coverage_d = '0;
-    end else begin
-      if (tb_i.tick) begin
-        coverage_d[tb_i.bin[SlotW-1:0]] = 1'b0;
-      end
-      if (accept_q.valid) begin
-        for (int k = 0; k < WindowMax; k++) begin
-          if (accept_q.covered[k]) begin
-            coverage_d[SlotW'(accept_q.end_bin-BinW'(k))] = 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      coverage_q <= '0;
-    end else begin
-      coverage_q <= coverage_d;
-    end
-  end
-
-  assign coverage_o = coverage_q;
-
-  assign unused_inputs = ^{tb_i.word_tick, cfg_i, body_header.chip_id, body_header.zero};
+  assign unused_inputs = ^{tb_i.word_tick, cfg_i, accept_q.late_limit, accept_q.covered,
+                          body_header.chip_id, body_header.zero};
 
   // ASSERTIONS
   logic frame_open_q;
   logic body_header0;
-  logic write_owned_q;  // writer inside the entry at write_q
 
   assign body_header = header0_t'(body_o.data);
   assign body_header0 = body_done && !body_o.reserve && (body_header.kind == WordHeader)
@@ -795,41 +504,12 @@ module plt_match
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      write_owned_q <= 1'b0;
-    end else if (item_done) begin
-      write_owned_q <= 1'b0;
-    end else if (item_valid && !item_skip) begin
-      write_owned_q <= 1'b1;
-    end
-  end
-
-  `PLT_ASSERT(vetoed_edge_single_pulse, accept_vetoed_i |=> !accept_vetoed_i)
-  `PLT_ASSERT(event_count_step, !tb_i.sync |=> event_count_q == $past(event_count_q + event_step))
-  `PLT_ASSERT(event_count_sync, tb_i.sync |=> event_count_q == $past(event_step))
-  `PLT_ASSERT(vetoed_edge_ends_run, accept_vetoed_i |=> !youngest_fresh_q)
-  `PLT_ASSERT(queue_count_bound, count_q <= QueueLevelW'(QueueDepth))
-  `PLT_ASSERT(queue_count_matches, 32'(count_q) == $countones(valid_q) + 32'(draining_q))
-  `PLT_ASSERT(
-      slot_kept_while_writing,
-      alloc_entry |-> !((write_owned_q || (item_valid && !item_skip)) && (tail_q == write_q)))
-  `PLT_ASSERT(
-      repeat_before_write,
-      alloc_repeat && !youngest_is_skip_q |-> !(write_owned_q && (write_q == youngest_entry)))
-  `PLT_ASSERT(drain_is_write_entry, seal_done && !seal_written |-> write_q == head_q)
-  `PLT_ASSERT(draining_owned, draining_q |-> write_owned_q && !valid_q[write_q])
-  `PLT_ASSERT(skip_level_bound, skip_level_q <= SkipLevelW'(RecordDepth))
-  `PLT_ASSERT(every_accept_held, alloc_repeat |-> repeat_ok)
-  `PLT_ASSERT(reserves_within_queue, reserved_q <= count_q)
+  `PLT_ASSERT(reserves_within_queue, reserved_q <= queue_level_o)
   `PLT_ASSERT(seal_after_reserve, seal_valid_o |-> reserved_q != '0)
   `PLT_ASSERT(seal_stable, seal_valid_o && !seal_ready_i |=> seal_valid_o && $stable(seal_data_o))
   `PLT_ASSERT(one_trailer_per_frame, body_header0 |-> !frame_open_q)
   `PLT_ASSERT(trailer_inside_frame, body_reserve_done || body_trailer_done |-> frame_open_q)
   `PLT_ASSERT(reserve_after_fetch, entry_done |-> fetched_q[write_q] && valid_q[write_q])
-  `PLT_ASSERT(
-      repeat_on_unwritten,
-      alloc_repeat && !youngest_is_skip_q |-> valid_q[youngest_entry] && !written_q[youngest_entry])
   `PLT_ASSERT(frame_pending_bound, frame_pending_q < FramePendingW'(4))
   `PLT_ASSERT_KNOWN(hold_need_known, hold_need_o)
   `PLT_ASSERT_KNOWN(seal_valid_known, seal_valid_o)
@@ -853,8 +533,8 @@ module plt_match
           void'(order_events.pop_front());
         end
       end
-      if (accept_i.valid) begin
-        order_events.push_back(accept_d.event_num);
+      if (accept_q.valid) begin
+        order_events.push_back(accept_q.event_num);
       end
     end
   end

@@ -185,6 +185,25 @@ package plt_pkg;
     logic [LateLimitW-1:0] late_limit;
   } accept_t;
 
+  // An accept as the trigger queue registers it, numbered and judged against the live bins
+  typedef struct packed {
+    logic valid;
+    logic [EventW-1:0] event_num;
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+    logic [LateLimitW-1:0] late_limit;
+    logic [BinW-1:0] age;  // of E
+    logic [WindowMax-1:0] lost;  // window bins not live
+    logic [WindowMax-1:0] covered;  // window bins within the horizon
+  } queued_accept_t;
+
+  // Window of a queue entry, fixed at its accept
+  typedef struct packed {
+    logic [BinW-1:0] end_bin;
+    logic [WindowW-1:0] window;
+    logic [LateLimitW-1:0] late_limit;
+  } entry_window_t;
+
   // MATCH TO FRAME
   typedef struct packed {
     logic reserve;  // hold a trailer slot, data is ignored

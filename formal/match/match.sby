@@ -15,7 +15,7 @@ read_verilog -lib <<EOT
 module fakeram7_256x32 (output [31:0] rd_out, input [7:0] addr_in, input we_in, input [31:0] wd_in, input clk, input ce_in);
 endmodule
 EOT
-read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_match_fetch --blackboxed-module plt_sort --blackboxed-module plt_match_write plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_sort.sv plt_match_fetch.sv plt_match_write.sv plt_match.sv plt_match_formal.sv --top plt_match_formal
+read_slang -D SYNTHESIS -D FORMAL -I. --blackboxed-module plt_match_fetch --blackboxed-module plt_sort --blackboxed-module plt_match_write plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_sort.sv plt_match_fetch.sv plt_match_write.sv plt_match_queue.sv plt_match.sv plt_match_formal.sv --top plt_match_formal
 cutpoint -blackbox
 prep -top plt_match_formal
 
@@ -27,5 +27,6 @@ prep -top plt_match_formal
 ../../rtl/plt_sort.sv
 ../../rtl/plt_match_fetch.sv
 ../../rtl/plt_match_write.sv
+../../rtl/plt_match_queue.sv
 ../../rtl/plt_match.sv
 plt_match_formal.sv

@@ -168,8 +168,8 @@ module plt_match_formal
                         && (item_repeat == taken_repeat_q))
                      : (!taken_skip_q && entry_pushed_q));
   assign entry_kept = !writer_busy_q || taken_skip_q
-      || ((u_match.info_q[u_match.write_q].event_num == taken_event_q)
-          && (u_match.repeat_q[u_match.write_q] == taken_repeat_q));
+      || ((u_match.u_queue.info_q[u_match.write_q].event_num == taken_event_q)
+          && (u_match.u_queue.repeat_q[u_match.write_q] == taken_repeat_q));
   assign item_in_order = !item_done || (taken_event_q == items_events_q);
   assign item_for_accept = !item_done || ((accepts_q - items_events_q) > taken_repeat_q);
   assign writer_done_when_busy = !item_done || writer_busy_q;

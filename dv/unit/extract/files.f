@@ -6,4 +6,5 @@ rtl/plt_buf.sv
 rtl/plt_sort.sv
 rtl/plt_match_fetch.sv
 rtl/plt_match_write.sv
+rtl/plt_match_queue.sv
 rtl/plt_match.sv

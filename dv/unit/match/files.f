@@ -4,4 +4,5 @@ rtl/plt_fifo.sv
 rtl/plt_sort.sv
 rtl/plt_match_fetch.sv
 rtl/plt_match_write.sv
+rtl/plt_match_queue.sv
 rtl/plt_match.sv

@@ -6,6 +6,7 @@ rtl/plt_buf.sv
 rtl/plt_sort.sv
 rtl/plt_match_fetch.sv
 rtl/plt_match_write.sv
+rtl/plt_match_queue.sv
 rtl/plt_match.sv
 formal/buf/plt_buf_formal.sv
 formal/match/plt_match_formal.sv
