@@ -1,11 +1,15 @@
 [tasks]
-bmc
-cover
+bmc default
+cover default
+long
 
 [options]
 bmc: mode bmc
+bmc: depth 22
 cover: mode cover
-depth 24
+cover: depth 26
+long: mode bmc
+long: depth 26
 
 [engines]
 smtbmc bitwuzla

@@ -8,6 +8,8 @@ module tb_proofs;
   localparam int unsigned Seed = 31;
   localparam int unsigned Quarantine = 4;  // bins after reset before any bin is live
   localparam int unsigned MaxHits = 3;  // hits per walker stream
+  localparam int unsigned SyncGap = 4;  // cycles from one sync to the next at least
+  localparam int unsigned SyncBin = 8;  // cycles from a sync to the first tick
 
   logic clk = 1'b0;
   logic rst_n;
@@ -21,16 +23,22 @@ module tb_proofs;
   int unsigned since;
   int unsigned bin_cycles;
   int unsigned bin_left;
+  int unsigned sync_gap;
+  int unsigned sync_odds;  // one sync in this many cycles
 
-  task automatic step_timebase(input bit allow_sync);
+  task automatic step_timebase();
     tb.tick = 1'b0;
     tb.sync = 1'b0;
     tb.word_tick = ((cycle % WordCycles) == 0);
-    if (allow_sync && ($urandom_range(19_999) == 0)) begin
+    if (sync_gap != 0) begin
+      sync_gap--;
+    end
+    if ((sync_gap == 0) && ($urandom_range(sync_odds - 1) == 0)) begin
       tb.sync = 1'b1;
       tb.bin = '0;
       since = 0;
-      bin_left = bin_cycles;
+      bin_left = SyncBin - 1;
+      sync_gap = SyncGap - 1;
     end else if (bin_left == 0) begin
       tb.tick = 1'b1;
       tb.bin++;
@@ -71,6 +79,7 @@ module tb_proofs;
   logic [NumRegions-1:0] walk_req_ready;
   logic [NumRegions-1:0] walk_valid;
   walk_beat_t [NumRegions-1:0] walk_beat;
+  logic accept_vetoed;
   logic body_ready;
   logic seal_ready;
 
@@ -80,6 +89,7 @@ module tb_proofs;
       .tb_i            (tb),
       .cfg_i           (cfg),
       .accept_i        (accept),
+      .accept_vetoed_i (accept_vetoed),
       .expire_late_i   (expire_late),
       .walk_req_ready_i(walk_req_ready),
       .walk_valid_i    (walk_valid),
@@ -127,23 +137,34 @@ module tb_proofs;
   endtask
 
   // ACCEPTS
-  // Gaps range from back to back to a few hundred cycles, so the queue and the skip records
-  // fill and drain many times.
+  // Gaps range from every other cycle to a few hundred cycles, so the queue and the skip records
+  // fill and drain many times. As in the trigger unit, an accept is sent only if the queue had
+  // room in the cycle before, and an edge without room is a vetoed edge that is numbered in slave
+  // mode and dropped in master mode.
   int unsigned accept_gap;
   int unsigned stall_left;  // cycles the derandomizer stays full
+  logic room;
+  int unsigned vetoed_count;
+  int unsigned held_syncs;  // syncs that found events in the queue
 
   task automatic step_accepts();
     accept = '0;
+    accept_vetoed = 1'b0;
     if (accept_gap == 0) begin
-      accept.valid = tb.live_any;
+      if (room) begin
+        accept.valid = tb.live_any;
+      end else begin
+        accept_vetoed = tb.live_any && ($urandom_range(1) == 0);
+        if (accept_vetoed) vetoed_count++;
+      end
       accept.bin = tb.bin;
       accept.latency = LatencyW'($urandom_range(LatencyMax, LatencyMin));
       case ($urandom_range(
           3
       ))
-        0: accept_gap = $urandom_range(8);
-        1: accept_gap = $urandom_range(60);
-        default: accept_gap = $urandom_range(600);
+        0: accept_gap = $urandom_range(8, 1);
+        1: accept_gap = $urandom_range(60, 1);
+        default: accept_gap = $urandom_range(600, 1);
       endcase
     end else begin
       accept_gap--;
@@ -196,8 +217,14 @@ module tb_proofs;
     since = 0;
     bin_cycles = 7;
     bin_left = 0;
+    sync_gap = 0;
+    sync_odds = 20_000;
     cfg = CfgReset;
     accept = '0;
+    accept_vetoed = 1'b0;
+    room = 1'b0;
+    vetoed_count = 0;
+    held_syncs = 0;
     accept_gap = 20;
     stall_left = 0;
     expire_late = '0;
@@ -226,10 +253,10 @@ module tb_proofs;
       #0.5;
       if ((cycle % 20_000) == 0) begin
         bin_cycles = $urandom_range(7, 1);
+        sync_odds  = ($urandom_range(1) == 0) ? 500 : 20_000;
       end
 
-      // The match harness leaves sync out, the buffer harness takes it.
-      step_timebase(1'b0);
+      step_timebase();
       buf_tb = tb;
       if ($urandom_range(19_999) == 0) begin
         buf_tb.sync = 1'b1;
@@ -254,16 +281,22 @@ module tb_proofs;
       #1.5;
       beat_taken = walk_valid & u_match_formal.walk_ready;
       request_taken = u_match_formal.walk_req_valid & walk_req_ready;
+      room = u_match_formal.accept_room;
+      if (tb.sync && (u_match_formal.queue_level != '0)) held_syncs++;
       buf_request_taken = buf_walk_req_valid && u_buf_formal.walk_req_ready;
     end
 
     $display("tb_proofs: %0d accepts, %0d frames, %0d entries sealed during their repeats",
              u_match_formal.accepts_q, u_match_formal.frames_q, u_match_formal.sealed_early_q);
+    $display("tb_proofs: %0d vetoed edges, %0d syncs with events queued", vetoed_count, held_syncs);
     if (u_match_formal.frames_q < 16) begin
       $fatal(1, "too few frames to exercise the queue");
     end
     if (u_match_formal.sealed_early_q == 0) begin
       $fatal(1, "no entry was sealed during its repeated frames");
+    end
+    if ((vetoed_count == 0) || (held_syncs == 0)) begin
+      $fatal(1, "no vetoed edge or no sync with events queued");
     end
     $display("PASS tb_proofs");
     $finish;
