@@ -149,11 +149,11 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # sync cycles. Bounded at 6 cycles from reset, about 30 s with bitwuzla. Its cover task shows that
 # the bound reaches a move to hold, a full hold table, a time-out in the tick of a move and the
 # release of a held list, but not an empty free list. formal/match: frame order of the trigger
-# queue at 4 entries and 2 skip records, with syncs and vetoed accept edges, bounded at 22 cycles
-# from reset, about 4 minutes. Its cover task reaches a finished item, a skipped item, a freed
+# queue at 4 entries and 2 skip records, with syncs and vetoed accept edges, bounded at 24 cycles
+# from reset, about 7 minutes. Its cover task reaches a finished item, a skipped item, a freed
 # entry, an item with repeats, a sync with events queued, a vetoed edge and finished items of
 # accepts after each. make formal-long runs the frame order proof at 26 cycles, the first bound
-# that reaches a frame after a vetoed edge, outside CI. Each proof has its own folder in formal/,
+# that reaches a frame after a vetoed edge, outside CI, in about 21 minutes. Each proof has its own folder in formal/,
 # and each task its own in $(BUILD)/formal. make formal runs the default tasks of each sby file.
 # sby exits nonzero on a failed, undecided or timed-out proof or an unreached cover, so any of
 # them fails the target.

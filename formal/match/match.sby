@@ -5,7 +5,7 @@ long
 
 [options]
 bmc: mode bmc
-bmc: depth 22
+bmc: depth 24
 cover: mode cover
 cover: depth 26
 long: mode bmc
