@@ -38,7 +38,7 @@ module tb_proofs;
       tb.bin = '0;
       since = 0;
       bin_left = SyncBin - 1;
-      sync_gap = SyncGap - 1;
+      sync_gap = SyncGap;
     end else if (bin_left == 0) begin
       tb.tick = 1'b1;
       tb.bin++;
@@ -166,6 +166,11 @@ module tb_proofs;
         1: accept_gap = $urandom_range(60, 1);
         default: accept_gap = $urandom_range(600, 1);
       endcase
+      // Edges without room come again within a few cycles, so that vetoed edges are frequent
+      // while the queue and the records are full.
+      if (!room) begin
+        accept_gap = $urandom_range(12, 1);
+      end
     end else begin
       accept_gap--;
     end
