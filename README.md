@@ -64,6 +64,7 @@ which check the link code.
 | `make unit-<name>` | one unit test |
 | `make top` | the top-level tests |
 | `make formal` | the buffer ownership and frame order proofs |
+| `make formal-long` | the frame order proof at 26 cycles, outside CI |
 | `make mutants` | the mutant table in `mutants/table.csv` |
 | `make coverage` | line, branch and cover-point coverage of the RTL over all tests |
 | `make target3-full` | target 3 over all 256 columns, outside CI |
@@ -106,7 +107,8 @@ requirements.
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
-| Frame order: one frame item per accept, in accept order, across the trigger queue and the skip records, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), 13 minutes of solver time, and a cover task shows that the bound reaches a finished item, a skipped item, a freed entry and an item with repeats | `make formal` |
+| Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
+| Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
 | Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
