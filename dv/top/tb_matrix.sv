@@ -24,6 +24,7 @@ module tb_matrix
   localparam int ClusterRegionLimit = 160;  // hits of one cluster per region
   localparam longint StepLimit = 200;  // cycles a sweep step may take
   localparam int ChainShifts = NumRows / ChainW;
+  localparam int ColumnWords = NumRows / 32;
   localparam real CyclesPerSecond = 400.0e6;
 
   typedef struct {
@@ -48,6 +49,11 @@ module tb_matrix
     int row;
     longint cycle;
   } upset_t;
+
+  typedef struct {
+    logic [31:0] value;
+    longint replaced;  // cycle in which the word took another value
+  } past_word_t;
 
   typedef struct {
     int  col;   // global
@@ -83,7 +89,7 @@ module tb_matrix
   bit presenting[NumRegions];
   logic [NumRows-1:0] latch[NumRegions][RegionCols];
   logic [NumRows-1:0] golden[NumRegions][RegionCols];
-  logic [NumRows-1:0] golden_before[NumRegions][RegionCols];
+  past_word_t golden_past[NumRegions][RegionCols][ColumnWords][$];
   longint golden_changed[NumRegions][RegionCols];
   logic [NumRows-1:0] shadow[NumRegions];
   longint col_or_until[NumCols];
@@ -100,6 +106,7 @@ module tb_matrix
   int step_col[NumRegions];
   int shifts[NumRegions];
   upset_t upsets[$];
+  longint stale[int];  // load cycle, keyed by global column
 
   // STATISTICS
   longint generated;
@@ -114,14 +121,15 @@ module tb_matrix
   longint readout_worst;
   longint readout_slow;
   longint clusters_limited;
+  longint mixed_updates;
+  longint stale_worst;
 
   initial begin
     rng = new(1);
     for (int r = 0; r < NumRegions; r++)
     for (int c = 0; c < RegionCols; c++) begin
-      latch[r][c] = '0;
+      latch[r][c]  = '0;
       golden[r][c] = '0;
-      golden_before[r][c] = '0;
     end
   end
 
@@ -179,6 +187,10 @@ module tb_matrix
     return golden[col/RegionCols][col%RegionCols];
   endfunction
 
+  function automatic logic [NumRows-1:0] latch_column(int col);
+    return latch[col/RegionCols][col%RegionCols];
+  endfunction
+
   function automatic void cluster(int size, int col, int row, real spread_col = cluster_spread_col,
                                   real spread_row = cluster_spread_row);
     cluster_requests.push_back(size);
@@ -215,26 +227,53 @@ module tb_matrix
     return col_or_until[col] > cycle;
   endfunction
 
-  function automatic void set_golden(int col, int row, bit value);
-    golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
-    golden_changed[col/RegionCols][col%RegionCols] = cycle;
-    golden[col/RegionCols][col%RegionCols][row] = value;
+  // GOLDEN HISTORY
+  // A step reads the golden words of its column at times the ports do not show, so a host write
+  // during a step can leave it with old words next to new ones. Each word therefore keeps the values
+  // it held within the last StepLimit cycles.
+  function automatic void store_golden(int region, int col, logic [NumRows-1:0] value);
+    for (int word = 0; word < ColumnWords; word++) begin
+      past_word_t past;
+      while (golden_past[region][col][word].size() > 0 &&
+             cycle - golden_past[region][col][word][0].replaced >= StepLimit)
+        void'(golden_past[region][col][word].pop_front());
+      if (value[32*word+:32] == golden[region][col][32*word+:32]) continue;
+      past.value = golden[region][col][32*word+:32];
+      past.replaced = cycle;
+      golden_past[region][col][word].push_back(past);
+    end
+    golden_changed[region][col] = cycle;
+    golden[region][col] = value;
   endfunction
 
-  // Sets 32 rows of a column at once, so that a step already under way may still load the old column.
+  // Every word of the value is its golden word now or was so within StepLimit cycles.
+  function automatic bit recently_golden(int region, int col, logic [NumRows-1:0] value);
+    for (int word = 0; word < ColumnWords; word++) begin
+      bit found = value[32*word+:32] == golden[region][col][32*word+:32];
+      foreach (golden_past[region][col][word][i])
+      if (cycle - golden_past[region][col][word][i].replaced < StepLimit &&
+            value[32*word+:32] == golden_past[region][col][word][i].value)
+        found = 1'b1;
+      if (!found) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic void set_golden(int col, int row, bit value);
+    logic [NumRows-1:0] column = golden[col/RegionCols][col%RegionCols];
+    column[row] = value;
+    store_golden(col / RegionCols, col % RegionCols, column);
+  endfunction
+
   function automatic void set_golden_word(int col, int word, logic [31:0] value);
-    golden_before[col/RegionCols][col%RegionCols] = golden[col/RegionCols][col%RegionCols];
-    golden_changed[col/RegionCols][col%RegionCols] = cycle;
-    golden[col/RegionCols][col%RegionCols][32*word+:32] = value;
+    logic [NumRows-1:0] column = golden[col/RegionCols][col%RegionCols];
+    column[32*word+:32] = value;
+    store_golden(col / RegionCols, col % RegionCols, column);
   endfunction
 
   function automatic void clear_golden();
     for (int r = 0; r < NumRegions; r++)
-    for (int c = 0; c < RegionCols; c++) begin
-      golden_before[r][c] = golden[r][c];
-      golden_changed[r][c] = cycle;
-      golden[r][c] = '0;
-    end
+    for (int c = 0; c < RegionCols; c++) store_golden(r, c, '0);
   endfunction
 
   function automatic void upset(int col, int row);
@@ -340,9 +379,7 @@ module tb_matrix
            "region %0d column %0d loaded with a value that is not golden", region, col));
       return;
     end
-    golden_before[region][col] = golden[region][col];
-    golden_changed[region][col] = cycle;
-    golden[region][col] = shadow[region];
+    store_golden(region, col, shadow[region]);
   endfunction
 
   // CLOCKED BEHAVIOUR
@@ -449,10 +486,16 @@ module tb_matrix
         chain_updates++;
         if (!in_step[r] || shifts[r] != ChainShifts || col != step_col[r])
           fail("chain", cycle - 1, $sformatf("region %0d update after %0d shifts", r, shifts[r]));
-        // A step that began before a host write to its column still carries the old golden value.
-        if (shadow[r] != golden[r][col] &&
-            !(shadow[r] == golden_before[r][col] && cycle - golden_changed[r][col] < StepLimit))
-          adopt_golden(r, col);
+        // A step that overlapped a host write may load old words, so the column must then reach
+        // the golden value within 8 us of its last change.
+        if (shadow[r] != golden[r][col]) begin
+          if (recently_golden(r, col, shadow[r])) begin
+            mixed_updates++;
+            if (!stale.exists(r * RegionCols + col)) stale[r*RegionCols+col] = cycle;
+          end else begin
+            adopt_golden(r, col);
+          end
+        end
         latch[r][col] = shadow[r];
         in_step[r] = 1'b0;
       end
@@ -461,7 +504,29 @@ module tb_matrix
     // latch upsets and their repair
     if (upset_rate > 0.0 && active_i && rng.chance(upset_rate))
       upset(rng.below(NumCols), rng.below(NumRows));
-    if (!active_i) upsets.delete();
+    if (!active_i) begin
+      upsets.delete();
+      stale.delete();
+    end
+    begin
+      automatic int settled[$];
+      foreach (stale[key]) begin
+        automatic int region = key / RegionCols;
+        automatic int col = key % RegionCols;
+        automatic longint since = stale[key] > golden_changed[region][col] ?
+            stale[key] : golden_changed[region][col];
+        if (latch[region][col] == golden[region][col]) begin
+          if (cycle - stale[key] > stale_worst) stale_worst = cycle - stale[key];
+          settled.push_back(key);
+        end else if (cycle - since > RepairLimit) begin
+          fail("chain", cycle, $sformatf(
+               "region %0d column %0d differs from the golden mask 8 us after its last load and change",
+               region, col));
+          settled.push_back(key);
+        end
+      end
+      foreach (settled[i]) stale.delete(settled[i]);
+    end
     for (int i = 0; i < upsets.size(); i++) begin
       automatic upset_t item = upsets[i];
       if (latch[item.region][item.col][item.row] == golden[item.region][item.col][item.row]) begin
@@ -494,6 +559,8 @@ module tb_matrix
         readout_worst, readout_slow, clusters_limited, ClusterRegionLimit);
     $display("  latches: %0d upsets injected, %0d repaired (worst %0d cycles), %0d chain updates",
              upsets_injected, upsets_repaired, repair_worst, chain_updates);
+    $display("  reloads: %0d loaded old golden words, golden column reached within %0d cycles",
+             mixed_updates, stale_worst);
   endfunction
 
 endmodule
