@@ -94,6 +94,10 @@ The testbench also checks at the ports:
 - ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.
+- A step that overlaps host writes to its column may load any value that each golden word held in the
+  last 200 cycles, so old and new words can mix. The column must then hold the golden value within 8 us
+  of the later of that update and its last golden change. A word that matches no recent golden value fails
+  at once.
 - The chain strobes, ``cfg_col_o`` and ``cfg_data_o`` are low in reset.
 - After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
   frames and skipped accepts agree with the model.
@@ -304,6 +308,11 @@ Test                     Stimulus                                               
                          cycles before to 40 cycles after that time
 ``census_log_depth``     threshold 0, 16, 20 and 3 pixels masked in three dwells,    census log depth and
                          the log drained after each                                  overflow
+``mask_write_burst``     24 bursts of host writes to the golden words of one         host mask writes
+                         column with no idle cycle between the transfers, all eight  during reloads
+                         words, one word six times or twelve random words, the
+                         sweep on and off in turn, three hot pixels of the column
+                         and accepts
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest

@@ -406,6 +406,8 @@ package tb_top_pkg;
     bit golden_value[int];
     bit golden_before[int];
     longint golden_cycle[int];
+    longint golden_open[int];  // first write of the band that is still open
+    bit golden_mixed[int];  // the value changed within that band
 
     // buffer bounds
     int occupancy_low[NumRegions];
@@ -573,11 +575,20 @@ package tb_top_pkg;
       throttle_phase_known = 1'b1;
     endfunction
 
+    // Writes that follow each other within the settle time form one band, and a lookup anywhere in
+    // it may see any of their values.
     function void set_golden(int col, int row, bit value);
       int key = col * RowCount + row;
-      golden_before[key] = golden_value.exists(key) ? golden_value[key] : 1'b0;
-      golden_value[key]  = value;
-      golden_cycle[key]  = now;
+      bit old = golden_value.exists(key) ? golden_value[key] : 1'b0;
+      if (golden_cycle.exists(key) && now <= golden_cycle[key] + 2 * ConfigSettle) begin
+        golden_mixed[key] |= value != old;
+      end else begin
+        golden_before[key] = old;
+        golden_open[key]   = now;
+        golden_mixed[key]  = value != old;
+      end
+      golden_value[key] = value;
+      golden_cycle[key] = now;
     endfunction
 
     // PREDICTION FOR STIMULUS
@@ -691,6 +702,8 @@ package tb_top_pkg;
       golden_value.delete();
       golden_before.delete();
       golden_cycle.delete();
+      golden_open.delete();
+      golden_mixed.delete();
       for (int r = 0; r < NumRegions; r++) begin
         occupancy_low[r]  = 0;
         occupancy_high[r] = 0;
@@ -969,8 +982,8 @@ package tb_top_pkg;
         longint lookup = h.transfer_cycle + 1;
         if (lookup > golden_cycle[key] + ConfigSettle) begin
           if (golden_value[key]) h.fate = FateMasked;
-        end else if (lookup >= golden_cycle[key] - 2) begin
-          if (golden_value[key] != golden_before[key]) begin
+        end else if (lookup >= golden_open[key] - 2) begin
+          if (golden_mixed[key]) begin
             h.maybe_masked = 1'b1;
             counted_maybe_masked++;
           end else if (golden_value[key]) h.fate = FateMasked;

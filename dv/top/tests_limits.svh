@@ -7,6 +7,7 @@
       "trailer_count": test_trailer_count();
       "census_stop_mask": test_census_stop_mask();
       "census_log_depth": test_census_log_depth();
+      "mask_write_burst": test_mask_write_burst();
       default: found = 1'b0;
     endcase
   endtask
@@ -485,14 +486,10 @@
       fail("census", model.now, $sformatf(
            "column %0d without a stop: %0d of 8 golden words written", col, words));
 
-    // Clear the column for the next round. Each write waits for its reload, because a reload that
-    // shifts in a word while a later write clears it loads a mix of the two that the matrix model
-    // cannot tell from a census change.
+    // clear the column for the next round
     for (int word = 0; word < NumRows / 32; word++)
-      if (golden[32*word+:32] != 0) begin
+      if (golden[32*word+:32] != 0)
         write_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, 32'h0);
-        cycles(100);
-      end
     apb_write(IrqStatusAddr, 32'h0000_0002);
     cycles(200);
   endtask
@@ -532,5 +529,132 @@
              line);
     if (partial == 0)
       fail("stimulus", model.now, "no stop fell while the census was writing the column");
+    drain();
+  endtask
+
+  // BACK-TO-BACK MASK WRITES
+  // The host rewrites the golden words of one column with no idle cycle between the transfers, so
+  // every write meets the reloads of the ones before it, and three hot pixels of the column leak and
+  // reload it too. Rounds alternate between the sweep on and off. With the sweep off only the reloads
+  // of the writes and leaks can bring the last golden column in, so the latches must hold it 8 us
+  // after the last write.
+  localparam longint ReloadSettle = 3200;  // 8 us
+
+  task automatic burst_mask_write(int col, int word, logic [31:0] value, bit select, bit chained);
+    mask_select_reg_t selected = '0;
+    logic [ApbDataW-1:0] unused;
+    selected.region = 3'(col / RegionCols);
+    selected.word = 8'((col % RegionCols) * 8 + word);
+    if (select) begin
+      host(1'b1, MaskSelectAddr, selected, 4'hF, unused, 1'b1);
+      if (host_error) fail("host", model.now, "MASK_SELECT write answered with pslverr");
+    end
+    host(1'b1, MaskDataAddr, value, 4'hF, unused, chained);
+    if (host_error) fail("host", model.now, "MASK_DATA write answered with pslverr");
+    u_matrix.set_golden_word(col, word, value);
+    for (int i = 0; i < 32; i++) model.set_golden(col, 32 * word + i, value[i]);
+  endtask
+
+  task automatic test_mask_write_burst();
+    localparam int Rounds = 24;
+    tb_config_t setup = base_config();
+    int col = RegionCols * rng.below(NumRegions) + rng.below(RegionCols);
+    int hot_rows[3];
+    logic [31:0] written[NumRows/32];
+    logic [ApbDataW-1:0] value;
+    logic [ApbDataW-1:0] reloads_before;
+    longint captures_before;
+    int writes = 0;
+    int sweep_off_checks = 0;
+
+    u_matrix.set_traffic(2.0e6, 40, 0.0, 0.0);
+    foreach (hot_rows[i]) begin
+      hot_rows[i] = 32 * rng.below(NumRows / 32) + rng.below(32);
+      u_matrix.add_hot_pixel(col, hot_rows[i], 2.0e6);
+    end
+    u_serdes.set_ready(100, 4);
+    program_config(setup);
+    wait_live();
+    foreach (written[w]) written[w] = '0;
+    read_counter(CntColReload, reloads_before);
+    captures_before = captures_seen;
+
+    for (int round = 0; round < Rounds; round++) begin
+      bit sweep = round % 2 == 0;
+      if (chip_config.sweep_enable != sweep) begin
+        chip_config.sweep_enable = sweep;
+        config_write(CtrlAddr);
+      end
+      for (int i = 0; i < 3; i++) plan_accept(current() + 200 + 300 * i);
+      cycles(rng.below(BinCycles));
+
+      // writes, each pair of transfers chained to the next
+      case (round % 3)
+        0: begin
+          for (int word = 0; word < NumRows / 32; word++) begin
+            written[word] = rng.next();
+            burst_mask_write(col, word, written[word], 1'b1, word < NumRows / 32 - 1);
+            writes++;
+          end
+        end
+        1: begin
+          int word = rng.below(NumRows / 32);
+          for (int i = 0; i < 6; i++) begin
+            written[word] = rng.next();
+            burst_mask_write(col, word, written[word], i == 0, i < 5);
+            writes++;
+          end
+        end
+        default: begin
+          for (int i = 0; i < 12; i++) begin
+            int word = rng.below(NumRows / 32);
+            written[word] = i % 4 == 3 ? '0 : rng.next();
+            burst_mask_write(col, word, written[word], 1'b1, i < 11);
+            writes++;
+          end
+        end
+      endcase
+
+      if (sweep) begin
+        cycles(rng.below(600));
+      end else begin
+        cycles(ReloadSettle);
+        sweep_off_checks++;
+        if (u_matrix.latch_column(col) != u_matrix.golden_column(col))
+          fail("chain", model.now, $sformatf(
+               "round %0d, sweep off: column %0d latches %064x, golden %064x",
+               round,
+               col,
+               u_matrix.latch_column(col),
+               u_matrix.golden_column(col)
+               ));
+      end
+    end
+
+    // read back, then clear the column back to back
+    for (int word = 0; word < NumRows / 32; word++) begin
+      read_mask_word(col / RegionCols, (col % RegionCols) * 8 + word, value);
+      if (value != written[word])
+        fail("host", model.now, $sformatf(
+             "column %0d word %0d reads %08x after the bursts, %08x written last",
+             col,
+             word,
+             value,
+             written[word]
+             ));
+    end
+    read_counter(CntColReload, value);
+    $display(
+        "  mask write burst: column %0d, %0d writes in %0d rounds, %0d column reloads counted, %0d chain captures, %0d checks with the sweep off",
+        col, writes, Rounds, value - reloads_before, captures_seen - captures_before,
+        sweep_off_checks);
+    if (u_matrix.mixed_updates == 0)
+      fail("stimulus", model.now, "no reload loaded an old golden word");
+    for (int word = 0; word < NumRows / 32; word++)
+      burst_mask_write(col, word, '0, 1'b1, word < NumRows / 32 - 1);
+    cycles(ReloadSettle);
+    if (u_matrix.latch_column(col) != '0)
+      fail("chain", model.now, $sformatf(
+           "column %0d latches %064x after it was cleared", col, u_matrix.latch_column(col)));
     drain();
   endtask
