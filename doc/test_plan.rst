@@ -13,9 +13,9 @@ The chip is surrounded by these models:
 - The pixel matrix fires Poisson hits over the whole chip, 300-hit clusters and hot pixels. Every hit is
   stamped with the Gray bin on ``bin_gray_o`` at the time it fires. The hits of a cluster fire in one bin
   and are spread with standard deviations of 32 columns and 16 rows, so a cluster reaches three or four
-  regions. Draws that fall off the chip are repeated, and so are draws into a region that already holds
-  160 hits of the cluster, so that no region needs more than 1 us to deliver its share, even for a
-  cluster at the chip edge.
+  regions. Draws that fall off the chip are repeated, and so are draws into a region whose waiting hits,
+  plus half the age in cycles of the oldest of them, reach 160. No region then keeps a hit waiting for
+  more than 1 us, even for a cluster at the chip edge or two clusters in one region close in time.
 - Each region serves its waiting hits in row-priority order after a readout delay, one hit every two cycles
   at most. A small fraction of hits can be held back 51 to 140 bins, which makes them late or beyond the
   horizon.

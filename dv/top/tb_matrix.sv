@@ -21,7 +21,7 @@ module tb_matrix
 
   localparam longint RepairLimit = 3200;  // 8 us
   localparam longint ReadoutLimit = 400;  // 1 us
-  localparam int ClusterRegionLimit = 160;  // hits of one cluster per region
+  localparam int ClusterRegionLimit = 160;  // hits waiting in one region after a cluster
   localparam longint StepLimit = 200;  // cycles a sweep step may take
   localparam int ChainShifts = NumRows / ChainW;
   localparam int ColumnWords = NumRows / 32;
@@ -331,6 +331,19 @@ module tb_matrix
     int in_region[NumRegions] = '{default: 0};
     int tries = 0;
     bit limited = 1'b0;
+
+    // Hits still waiting count toward the limit, and so does half the age of the oldest of them,
+    // because the new hits can pass it in row order. Two clusters close in time would otherwise keep
+    // one region's oldest hit waiting for more than 1 us.
+    for (int r = 0; r < NumRegions; r++) begin
+      longint oldest = cycle;
+      foreach (pool[r][i])
+      if (!pool[r][i].held_back) begin
+        in_region[r]++;
+        if (pool[r][i].fired < oldest) oldest = pool[r][i].fired;
+      end
+      in_region[r] += int'((cycle - oldest) / 2);
+    end
     while (taken.size() < size && tries < 20 * size) begin
       int col = center_col + int'($floor(spread_col * rng.gaussian() + 0.5));
       int row = center_row + int'($floor(spread_row * rng.gaussian() + 0.5));
