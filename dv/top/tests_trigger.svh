@@ -203,6 +203,10 @@
     expected_vetoes = 0;
     wait_live();
     master_traffic(length, 2.0e4, 5.0e3, 300, 0.25);
+
+    // A short run can draw fewer than the ten coincidences checked below, so it goes on until it has
+    // planned them.
+    while (coinc_taken + coinc_plan.size() < 10) master_traffic(20000, 2.0e4, 5.0e3, 300, 0.25);
     wait_triggers_done();
     drain();
     report_master();
