@@ -105,6 +105,8 @@ requirements.
 | Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
+| Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | `make top` with those seeds |
+| Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
@@ -253,9 +255,15 @@ that is not run, with its reason.
   coincidence and the first sync, which leaves the stimulus no margin.
 - The top-level and `unit-ctl` builds print three MULTIDRIVEN warnings for the configuration copy flops,
   because the testbench injects upsets by forcing and releasing them.
-- The matrix model gives at most 160 hits of one cluster to a region, so that every hit leaves the matrix
-  within the 1 us the specification assumes. A cluster at the chip edge would otherwise put about 200 hits
-  into the edge region, which the testbench reports as invalid stimulus.
+- The matrix model adds no more cluster hits to a region once its waiting hits, plus half the age in
+  cycles of the oldest of them, reach 160, so that every hit leaves the matrix within the 1 us the
+  specification assumes. Without it, a cluster at the chip edge, or two clusters close in time in one
+  region, would overload the region, which the testbench reports as invalid stimulus.
+- In a reload that overlaps host mask writes, the matrix model accepts any value that each 32-bit golden
+  word held in the last 200 cycles, and requires the golden column within 8 us of the later of the load
+  and the last change, because the specification does not say when a reload reads its words.
+  `mask_write_burst` does not count reloads per write (208 writes gave 65 to 74 reloads), because the
+  specification does not say whether pending reloads of one column merge.
 - The top-level model bounds the free buffer space and the hold table rather than modelling them, so in
   the stress tests most truncated flags are accepted.
 - The mask unit test and the top-level counter tests reach into the bank RAM to plant ECC errors, and the
