@@ -105,7 +105,7 @@ requirements.
 | Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
-| Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | `make top` with those seeds |
+| Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
