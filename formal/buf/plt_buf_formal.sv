@@ -90,7 +90,7 @@ module plt_buf_formal
   localparam int unsigned ListW = $clog2(Lists);
   localparam int unsigned SlotIdxW = $clog2(Slots);
   localparam int unsigned HoldW = $clog2(Holds);
-  localparam int unsigned TotalW = $clog2(Lists * (Depth + 1));
+  localparam int unsigned TotalW = $clog2(Lists * (1 << CountW));
 
   logic [Depth-1:0][ListW-1:0] owner_q, owner_d;
   logic [Depth-1:0][PtrW-1:0] rank_q, rank_d;
@@ -172,22 +172,36 @@ module plt_buf_formal
   end
 
   // OWNERSHIP CHECKS
-  // Ranks run from 0 at the head to count - 1 at the tail and step by one along next pointers.
-  // With the counts adding up to 16, each list then holds exactly the entries that name it.
+  // Ranks run from 0 at the head to count - 1 at the tail and step by one along next pointers,
+  // and no two entries share a list and a rank. With the owner counts equal to the list counts,
+  // each list then holds exactly the entries that name it.
   logic [TotalW-1:0] total_count;
+  logic [Lists-1:0][CountW-1:0] owned_count;
   logic [Depth-1:0] entry_ranked;
   logic [Depth-1:0] entry_linked;
+  logic [Depth-1:0] entry_unique;
   logic [Lists-1:0] head_ranked;
+  logic [Lists-1:0] tail_ranked;
+  logic [Lists-1:0] owner_counted;
+  logic [Lists-1:0] count_range;
   logic hold_ticks_distinct;
-  logic lists_partition;
+  logic hold_ticks_range;
   logic walker_release_apart;
 
   always_comb begin
     total_count = '0;
     for (int l = 0; l < Lists; l++) begin
       total_count += TotalW'(list_count[l]);
+      count_range[l] = (list_count[l] <= CountW'(Depth));
       head_ranked[l] = (list_count[l] == '0)
           || ((owner_q[list_head[l]] == ListW'(l)) && (rank_q[list_head[l]] == '0));
+      tail_ranked[l] = (list_count[l] == '0) || ((owner_q[list_tail[l]] == ListW'(l))
+          && (CountW'(rank_q[list_tail[l]]) + 1'b1 == list_count[l]));
+      owned_count[l] = '0;
+      for (int i = 0; i < Depth; i++) begin
+        owned_count[l] += CountW'(owner_q[i] == ListW'(l));
+      end
+      owner_counted[l] = (owned_count[l] == list_count[l]);
     end
 
     for (int i = 0; i < Depth; i++) begin
@@ -201,10 +215,20 @@ module plt_buf_formal
       end else begin
         entry_linked[i] = (owner_q[next[i]] == owner_q[i]) && (rank_q[next[i]] == PtrW'(after));
       end
+      entry_unique[i] = 1'b1;
+      for (int j = i + 1; j < Depth; j++) begin
+        if ((owner_q[i] == owner_q[j]) && (rank_q[i] == rank_q[j])) begin
+          entry_unique[i] = 1'b0;
+        end
+      end
     end
 
     hold_ticks_distinct = 1'b1;
+    hold_ticks_range = 1'b1;
     for (int h = 0; h < Holds; h++) begin
+      if (hold_valid[h] && (32'(hold_ticks[h]) >= HoldTicks)) begin
+        hold_ticks_range = 1'b0;
+      end
       for (int g = h + 1; g < Holds; g++) begin
         if (hold_valid[h] && hold_valid[g] && (hold_ticks[h] == hold_ticks[g])) begin
           hold_ticks_distinct = 1'b0;
@@ -214,8 +238,17 @@ module plt_buf_formal
   end
 
   assign walker_release_apart = !u_buf.release_req || (!tb_i.tick && !tb_i.sync);
-  assign lists_partition = (total_count == TotalW'(Depth)) && (&entry_ranked) && (&entry_linked)
-      && (&head_ranked);
+
+  // REACHED STATES
+  logic free_empty;
+  logic hold_full;
+  logic timeout_moved;
+  logic release_kept;
+
+  assign free_empty = (list_count[0] == '0);
+  assign hold_full = tb_i.tick && hold_need_i && !u_buf.expire_done && !move;
+  assign timeout_moved = (timeout != '0) && move && (list_count[1+expire_slot] != '0);
+  assign release_kept = release_take && (list_count[1+Slots+release_index] != '0);
 
 `ifdef FORMAL
   // Start from reset
@@ -225,8 +258,8 @@ module plt_buf_formal
     first_q <= 1'b0;
   end
 
-  // The walker is a cut point. Its releases reach the free list only outside tick and sync
-  // cycles, which its release_o gating guarantees.
+  // Without the walker its releases are free, apart from the gating of its release_o, which
+  // keeps them out of tick and sync cycles.
   always_comb begin
     if (first_q) begin
       assume (!rst_ni);
@@ -234,25 +267,52 @@ module plt_buf_formal
     if (rst_ni) begin
       assume (walker_release_apart);
       assert (total_count == TotalW'(Depth));
+      assert (&owner_counted);
+      assert (&count_range);
       assert (&entry_ranked);
       assert (&entry_linked);
+      assert (&entry_unique);
       assert (&head_ranked);
+      assert (&tail_ranked);
       assert (hold_ticks_distinct);
+      assert (hold_ticks_range);
 
-      // Reached within the bound
-      cover (move);
-      cover (tb_i.tick && hold_need_i && !u_buf.expire_done && !move);
-      cover ((timeout != '0) && move && (list_count[1+expire_slot] != '0));
-      cover (release_take && (list_count[1+Slots+release_index] != '0));
+      cover (hold_full);
+      cover (timeout_moved);
+      cover (release_kept);
     end
   end
 `else
-  every_entry_on_one_list :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lists_partition);
-  walker_releases_outside_tick :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) walker_release_apart);
+  lists_add_up :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) total_count == TotalW'(Depth));
+  owners_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &owner_counted);
+  counts_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &count_range);
+  entries_ranked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_ranked);
+  entries_linked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_linked);
+  entries_unique :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &entry_unique);
+  heads_ranked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &head_ranked);
+  tails_ranked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) &tail_ranked);
   hold_timeouts_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) hold_ticks_distinct);
+  hold_ticks_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hold_ticks_range);
+  walker_releases_outside_tick :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) walker_release_apart);
+  free_list_emptied :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free_empty);
+  hold_table_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) hold_full);
+  hold_timed_out_on_move :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) timeout_moved);
+  hold_released :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) release_kept);
 `endif
 
 endmodule

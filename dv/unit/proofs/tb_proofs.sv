@@ -186,6 +186,21 @@ module tb_proofs;
     end
   endtask
 
+  // BUFFER STATES REACHED
+  int unsigned free_empty_cycles = 0;
+  int unsigned hold_full_cycles = 0;
+  int unsigned timeout_moves = 0;
+  int unsigned releases = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      free_empty_cycles <= free_empty_cycles + 32'(u_buf_formal.free_empty);
+      hold_full_cycles <= hold_full_cycles + 32'(u_buf_formal.hold_full);
+      timeout_moves <= timeout_moves + 32'(u_buf_formal.timeout_moved);
+      releases <= releases + 32'(u_buf_formal.release_kept);
+    end
+  end
+
   // RUN
   initial begin
     void'($urandom(Seed));
@@ -264,6 +279,15 @@ module tb_proofs;
     end
     if (u_match_formal.sealed_early_q == 0) begin
       $fatal(1, "no entry was sealed during its repeated frames");
+    end
+    $display(
+        "tb_proofs: buffer free list empty in %0d cycles, hold table full at %0d ticks, %0d time-outs on a move, %0d releases",
+        free_empty_cycles, hold_full_cycles, timeout_moves, releases);
+    if ((free_empty_cycles == 0) || (hold_full_cycles == 0) || (timeout_moves == 0)
+        || (releases == 0)) begin
+      $fatal(
+          1,
+          "the buffer harness missed an empty free list, a full hold table, a time-out or a release");
     end
     $display("PASS tb_proofs");
     $finish;
