@@ -146,9 +146,11 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # FORMAL
 # formal/buf: exclusive list ownership of the hit buffer at 16 entries and 8 bins, with 2 hold
 # entries, a hold time-out of 3 bins and the walker cut free apart from releasing outside tick and
-# sync cycles. Bounded at 6 cycles from reset, about 30 s with bitwuzla. Its cover task shows that
-# the bound reaches a move to hold, a full hold table, a time-out in the tick of a move and the
-# release of a held list, but not an empty free list. formal/match: frame order of the trigger
+# sync cycles. The harness keeps an owner and a rank for every entry and checks them against the
+# heads, tails, counts and next pointers. Bounded at 7 cycles from reset, about 2 minutes with
+# bitwuzla, because k-induction and abc pdr on the same checks stay undecided. Its cover task shows
+# that the bound reaches a full hold table, a time-out in the tick of a move and the release of a
+# held list, but not an empty free list. formal/match: frame order of the trigger
 # queue at 4 entries and 2 skip records, bounded at 24 cycles from reset, about 13 minutes. Its
 # cover task reaches a finished item, a skipped item, a freed entry and an item with repeats. Each
 # proof has its own folder in formal/, and each task its own in $(BUILD)/formal. sby exits
