@@ -108,7 +108,7 @@ requirements.
 | Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
-| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating) | no violation within 6 cycles from reset (bounded), and a cover task shows that the bound reaches a hold move, a full hold table, a time-out and a release | `make formal` |
+| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 7 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
 | Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
@@ -222,9 +222,17 @@ that is not run, with its reason.
   (5,032 in `plt_mask`, 1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, 694 in `plt_buf`). Paths across
   unit boundaries must be timed again on the assembled block. Taking the port delays from a clock pin of
   each unit's tree would remove most of these buffers, but every unit would have to be laid out again.
-- Both proofs are bounded. The buffer proof does not reach an empty free list (17 cycles or more), and
-  k-induction and abc pdr stayed undecided. The frame order proof assumes no sync, and accepts with a W
-  of 1 to 8 as the trigger unit sends them. Their simulation twins (`make unit-proofs`) cover longer runs.
+- The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
+  and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
+  needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 7
+  cycles and does not reach an empty free list (17 cycles or more) or a walk of a full list, and each
+  further step costs three to four times the last. The walker is cut free, so its reads, release timing
+  and `expire_done` are checked only in simulation. The simulation twin (`make unit-proofs`) fails unless
+  it reaches an empty free list, a full hold table, a time-out on a move and a release.
+- The frame order proof in CI stops at 24 cycles, one short of the first frame after a vetoed edge, which
+  only `make formal-long` reaches. It lets ticks fall in any cycle away from a sync and accepts come 2
+  cycles apart where the specification guarantees 4, and it counts an accept in the cycle of a sync as
+  after it, although the specification allows either order. Both proofs are bounded.
 - A vetoed `accept_i` edge during a pending change from master to slave mode, which lasts until
   `accept_o` has been low for 16 cycles, takes no event number, so the tower must send a sync after a mode
   change before it relies on the chip's event numbers. An echo of `accept_o` first sampled on `accept_i`
