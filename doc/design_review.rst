@@ -372,3 +372,10 @@ of the boundary check that the fix of S1 made possible, and it is open.
        levels, APB response and error cases, known outputs). The voter asserts that its vote is the
        majority of its inputs.
      - ``make top``, ``unit-ctl``
+   * - T3
+     - ``plt_match`` had about 730 lines of logic, past the house limit of about 600 lines a module.
+     - low
+     - The accept stage, event numbering, queue entries, skip records and frame order moved to
+       ``plt_match_queue``. ``plt_match`` keeps window close, flags, claims, fetch, holds and the seal,
+       with its ports unchanged.
+     - ``unit-match``, ``unit-extract``, ``unit-proofs``, ``make formal``, ``make top``
