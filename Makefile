@@ -170,8 +170,23 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	fi
 
 # MUTANTS
+# make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
+# its top-level test. A unit build and run costs 10 to 80 s on two threads, so the unit runs stay in
+# CI. Each top-level run needs its own build of the whole testbench, about 7 minutes on two threads
+# against under a minute for the test itself, which for every row is hours of machine time, so
+# mutants-top runs outside CI.
+MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
+MUTANT_JOBS  ?= 4
+MUTANT_VJOBS ?= 2
+MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV)
+
+.PHONY: mutants-top
+
 mutants: $(PYTHON)
-	mutants/run.sh
+	$(MUTANT_ENV) mutants/run.sh
+
+mutants-top: $(PYTHON)
+	$(MUTANT_ENV) mutants/run.sh --top
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is
