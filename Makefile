@@ -180,13 +180,18 @@ MUTANT_JOBS  ?= 4
 MUTANT_VJOBS ?= 2
 MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV)
 
-.PHONY: mutants-top
+.PHONY: mutants-top mutants-equiv
 
 mutants: $(PYTHON)
 	$(MUTANT_ENV) mutants/run.sh
 
 mutants-top: $(PYTHON)
 	$(MUTANT_ENV) mutants/run.sh --top
+
+# The equivalence proofs of the waived rows, one miter per row in formal/mutants. M28 takes about
+# a minute and M32 about 10 minutes of abc pdr.
+mutants-equiv:
+	MUTANT_BUILD=$(MUTANT_BUILD) mutants/equiv.sh
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is

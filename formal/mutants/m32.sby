@@ -1,0 +1,20 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf_walk_mutant.sv m32_miter.sv --top m32_miter
+prep -top m32_miter
+memory_map
+setundef -zero -init
+
+[files]
+plt_assert.svh
+plt_pkg.sv
+plt_ram_1p.sv
+plt_fifo.sv
+plt_buf_walk.sv
+plt_buf_walk_mutant.sv
+m32_miter.sv
