@@ -6,8 +6,10 @@ RTL_F      := rtl/plt.f
 RTL        := $(shell cat $(RTL_F))
 VERILATOR  ?= verilator
 VJOBS      ?= 0
-VFLAGS     := --binary -j $(VJOBS) --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-              -Irtl -Idv -O2 --error-limit 20
+# Verilator reports a failed static assertion as a USERFATAL warning, which -Wno-fatal would let
+# pass, so it is made an error.
+VFLAGS     := --binary -j $(VJOBS) --assert --timing -Wno-fatal -Werror-USERFATAL --x-assign unique \
+              --x-initial unique -Irtl -Idv -O2 --error-limit 20
 SIMFLAGS   := +verilator+rand+reset+2 +verilator+seed+7
 UNITS      := $(notdir $(wildcard dv/unit/*))
 VENV       := $(abspath $(BUILD))/venv
