@@ -1,0 +1,17 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_fifo.sv plt_match_write.sv plt_match_write_mutant.sv m66_miter.sv --top m66_miter
+prep -top m66_miter
+
+[files]
+plt_assert.svh
+plt_pkg.sv
+plt_fifo.sv
+plt_match_write.sv
+plt_match_write_mutant.sv
+m66_miter.sv
