@@ -1,7 +1,8 @@
 #!/usr/bin/env bash
 # Prove mutants equivalent to the design: each row with a harness formal/mutants/<id>_miter.sv and a
-# task formal/mutants/<id>.sby runs there, against a copy of its file with the row applied and the
-# module renamed <module>_mutant. sby exits nonzero on a failed or undecided proof.
+# task formal/mutants/<id>.sby, or a Yosys script formal/mutants/<id>.ys, runs there against a copy
+# of its file with the row applied and the module renamed <module>_mutant. sby and the script exit
+# nonzero on a failed or undecided proof.
 # Usage: mutants/equiv.sh [id...]   (default: every row with a task)
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -10,8 +11,8 @@ mkdir -p "$work"
 
 ids=("$@")
 if [ ${#ids[@]} -eq 0 ]; then
-  mapfile -t ids < <(ls "$root"/formal/mutants/*.sby | xargs -n1 basename | sed 's/\.sby$//' \
-    | tr '[:lower:]' '[:upper:]')
+  mapfile -t ids < <(ls "$root"/formal/mutants/*.sby "$root"/formal/mutants/*.ys | xargs -n1 basename \
+    | sed 's/\.[a-z]*$//' | tr '[:lower:]' '[:upper:]')
 fi
 
 status=0
@@ -25,8 +26,8 @@ for r in csv.DictReader(open(sys.argv[1])):
   module=${file%.sv}
   copy="$work/$id"
   rm -rf "$copy" && mkdir -p "$copy"
-  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$root/formal/mutants/${name}.sby" \
-    "$root/formal/mutants/${name}_miter.sv" "$copy"
+  cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$copy"
+  cp "$root/formal/mutants/${name}".* "$root/formal/mutants/${name}"_* "$copy" 2>/dev/null
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
   if [ "$current" != "$old" ]; then
     echo "$id GONE (line $line of $file changed)"
@@ -37,7 +38,15 @@ for r in csv.DictReader(open(sys.argv[1])):
   awk -v n="$line" -v text="$indent$new" -v module="$module" \
     'NR == n {print text; next} $1 == "module" && $2 == module {sub(module, module "_mutant")} {print}' \
     "$copy/$file" > "$copy/${module}_mutant.sv"
-  if (cd "$copy" && sby -f -d run "${name}.sby" > sby.log 2>&1); then
+  if [ -f "$copy/${name}.ys" ]; then
+    if (cd "$copy" && yosys -q -l yosys.log -s "${name}.ys" > /dev/null 2>&1); then
+      echo "$id PROVED equivalent ($(grep -o 'Found [0-9]* \$equiv cells.*' "$copy/yosys.log" | tail -1))"
+    else
+      echo "$id NOT PROVED (see $copy/yosys.log)"
+      grep -E 'unproven|ERROR' "$copy/yosys.log" | tail -3
+      status=1
+    fi
+  elif (cd "$copy" && sby -f -d run "${name}.sby" > sby.log 2>&1); then
     echo "$id PROVED equivalent ($(grep -o 'summary: Elapsed clock time.*' "$copy/sby.log" | head -1))"
   else
     echo "$id NOT PROVED (see $copy/sby.log)"
