@@ -260,6 +260,13 @@ module tb_match;
     end
   endtask
 
+  // A claim covers the W bins of its window, E - W + 1 to E, while they are live
+  function automatic bit claim_covers(bin_claim_t claim, logic [BinW-1:0] bin, bit held);
+    logic [BinW-1:0] age_in_window;
+    age_in_window = claim.end_bin - bin;
+    return claim.valid && !held && (int'(age_in_window) < int'(claim.window));
+  endfunction
+
   function automatic int epoch_of(int abs);
     int index = 0;
     for (int e = 0; e < epoch_start.size(); e++) begin
@@ -997,7 +1004,7 @@ module tb_match;
     // Claims clear the last-reader flag of queued walks of live bins, as the walker does
     for (int r = 0; r < NumRegions; r++) begin
       foreach (walks[r][w]) begin
-        if (bin_claimed(walk_req[r].claim, BinW'(walks[r][w].label), walks[r][w].source >= 0))
+        if (claim_covers(walk_req[r].claim, BinW'(walks[r][w].label), walks[r][w].source >= 0))
         begin
           walks[r][w].last = 1'b0;
         end
