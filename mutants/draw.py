@@ -281,14 +281,15 @@ def relocate(root, table):
             if tag == "equal" and i1 <= index < i2:
                 moved = j1 + index - i1
         if moved is None or after[moved].strip() != row["old"]:
-            removed.append({"id": row["id"], "reason": f"line {row['line']} of {row['file']} is gone"})
+            removed.append({"id": row["id"], "reason": f"line {row['line']} of {row['file']} is gone",
+                            "file": "", "old": ""})
             print(f"{row['id']} removed, its line is gone")
             continue
         row["line"] = str(moved + 1)
         kept.append(row)
     write_rows(table, kept, list(rows[0].keys()))
     if removed:
-        write_rows(removed_path, removed, ["id", "reason"])
+        write_rows(removed_path, removed, ["id", "reason", "file", "old"])
 
 
 def logic_files(root):
@@ -306,6 +307,13 @@ def extend(root, table, files):
     removed = read_rows(removed_path) if removed_path.exists() else []
     next_id = max(int(row["id"][1:]) for row in rows + removed) + 1
     taken = {(row["file"], int(row["line"])) for row in rows}
+
+    # A line whose fault did not build is not drawn again
+    for row in removed:
+        if row.get("old"):
+            lines = (root / "rtl" / row["file"]).read_text().splitlines()
+            taken |= {(row["file"], number) for number, text in enumerate(lines, start=1)
+                      if text.strip() == row["old"]}
 
     def add(name, kind, count):
         nonlocal next_id
