@@ -173,10 +173,11 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # MUTANTS
 # make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
-# its top-level test. A unit build and run costs 10 to 80 s on two threads, so the unit runs stay in
-# CI. Each top-level run needs its own build of the whole testbench, about 7 minutes on two threads
-# against under a minute for the test itself, which for every row is hours of machine time, so
-# mutants-top runs outside CI.
+# its top-level test. A unit build and run takes 10 to 80 s on two threads of a quiet machine, and
+# killed mutants mostly stop within seconds, so the unit runs stay in CI at under an hour of one
+# job's time for the whole table. A top-level run needs its own build of the whole testbench, 7
+# minutes on two threads of a quiet machine against 10 to 70 s for the test itself, which makes
+# about 10 hours of one job for the table. mutants-top therefore runs outside CI.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS  ?= 4
 MUTANT_VJOBS ?= 2
@@ -190,8 +191,8 @@ mutants: $(PYTHON)
 mutants-top: $(PYTHON)
 	$(MUTANT_ENV) mutants/run.sh --top
 
-# The equivalence proofs of the waived rows, one miter per row in formal/mutants. M28 takes about
-# a minute and M32 about 10 minutes of abc pdr.
+# The equivalence proofs of the waived rows, one harness per row in formal/mutants, about 20 minutes
+# in all, most of it the abc pdr run of M32. They run outside CI.
 mutants-equiv:
 	MUTANT_BUILD=$(MUTANT_BUILD) mutants/equiv.sh
 
