@@ -191,8 +191,8 @@ mutants: $(PYTHON)
 mutants-top: $(PYTHON)
 	$(MUTANT_ENV) mutants/run.sh --top
 
-# The equivalence proofs of the waived rows, one harness per row in formal/mutants, about 20 minutes
-# in all, most of it the abc pdr run of M32. They run outside CI.
+# The equivalence proofs of the waived rows, one harness per row in formal/mutants, a few minutes in
+# all. They run outside CI.
 mutants-equiv:
 	MUTANT_BUILD=$(MUTANT_BUILD) mutants/equiv.sh
 

@@ -1,8 +1,9 @@
 [options]
 mode prove
+depth 3
 
 [engines]
-abc pdr
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_ram_1p.sv plt_fifo.sv plt_buf_walk.sv plt_buf_walk_mutant.sv m32_miter.sv --top m32_miter

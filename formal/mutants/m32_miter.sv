@@ -139,6 +139,44 @@ module m32_miter
       .location_index_o(gate_location_index)
   );
 
+  // STATE
+  // Every register of the two copies is equal, and the truncated bit is equal whenever a list has
+  // been started or found empty. That makes the proof a few steps of induction.
+  always_comb begin
+    assert (u_gold.count_q == u_gate.count_q);
+    assert (u_gold.finished_q == u_gate.finished_q);
+    assert (u_gold.parity_error_q == u_gate.parity_error_q);
+    assert (u_gold.ptr_q == u_gate.ptr_q);
+    assert (u_gold.ready_q == u_gate.ready_q);
+    assert (u_gold.remaining_q == u_gate.remaining_q);
+    assert (u_gold.stage_eos_q == u_gate.stage_eos_q);
+    assert (u_gold.stage_status_q == u_gate.stage_status_q);
+    assert (u_gold.stage_valid_q == u_gate.stage_valid_q);
+    assert (u_gold.started_q == u_gate.started_q);
+    assert (u_gold.tag_count_q == u_gate.tag_count_q);
+    assert (u_gold.tag_read_q == u_gate.tag_read_q);
+    assert (u_gold.tag_write_q == u_gate.tag_write_q);
+    assert (u_gold.u_fifo.store_q == u_gate.u_fifo.store_q);
+    assert (u_gold.u_fifo.rd_ptr_q == u_gate.u_fifo.rd_ptr_q);
+    assert (u_gold.u_fifo.wr_ptr_q == u_gate.u_fifo.wr_ptr_q);
+    assert (u_gold.u_fifo.level_q == u_gate.u_fifo.level_q);
+    assert (u_gold.u_ram.g_flops.rdata_q == u_gate.u_ram.g_flops.rdata_q);
+    for (int e = 0; e < 2; e++) begin
+      assert (u_gold.request_q[e] == u_gate.request_q[e]);
+      assert (u_gold.release_q[e] == u_gate.release_q[e]);
+      assert (u_gold.lag_q[e] == u_gate.lag_q[e]);
+    end
+    for (int t = 0; t < 4; t++) begin
+      assert (u_gold.tag_q[t] == u_gate.tag_q[t]);
+    end
+    for (int a = 0; a < Depth; a++) begin
+      assert (u_gold.u_ram.g_flops.mem_q[a] == u_gate.u_ram.g_flops.mem_q[a]);
+    end
+    if (u_gold.started_q || u_gold.finished_q) begin
+      assert (u_gold.truncated_q == u_gate.truncated_q);
+    end
+  end
+
   // START IN RESET
   logic first_q = 1'b1;
 
