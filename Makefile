@@ -6,8 +6,10 @@ RTL_F      := rtl/plt.f
 RTL        := $(shell cat $(RTL_F))
 VERILATOR  ?= verilator
 VJOBS      ?= 0
-VFLAGS     := --binary -j $(VJOBS) --assert --timing -Wno-fatal --x-assign unique --x-initial unique \
-              -Irtl -Idv -O2 --error-limit 20
+# Verilator reports a failed static assertion as a USERFATAL warning, which -Wno-fatal would let
+# pass, so it is made an error.
+VFLAGS     := --binary -j $(VJOBS) --assert --timing -Wno-fatal -Werror-USERFATAL --x-assign unique \
+              --x-initial unique -Irtl -Idv -O2 --error-limit 20
 SIMFLAGS   := +verilator+rand+reset+2 +verilator+seed+7
 UNITS      := $(notdir $(wildcard dv/unit/*))
 VENV       := $(abspath $(BUILD))/venv
@@ -179,8 +181,29 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 	fi
 
 # MUTANTS
+# make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
+# its top-level test. A unit build and run takes 10 to 80 s on two threads of a quiet machine, and
+# killed mutants mostly stop within seconds, so the unit runs stay in CI at under an hour of one
+# job's time for the whole table. A top-level run needs its own build of the whole testbench, 7
+# minutes on two threads of a quiet machine against 10 to 70 s for the test itself, which makes
+# about 10 hours of one job for the table. mutants-top therefore runs outside CI.
+MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
+MUTANT_JOBS  ?= 4
+MUTANT_VJOBS ?= 2
+MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV)
+
+.PHONY: mutants-top mutants-equiv
+
 mutants: $(PYTHON)
-	mutants/run.sh
+	$(MUTANT_ENV) mutants/run.sh
+
+mutants-top: $(PYTHON)
+	$(MUTANT_ENV) mutants/run.sh --top
+
+# The equivalence proofs of the waived rows, one harness per row in formal/mutants, a few minutes in
+# all. They run outside CI.
+mutants-equiv:
+	MUTANT_BUILD=$(MUTANT_BUILD) mutants/equiv.sh
 
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is
