@@ -150,12 +150,14 @@ module tb_extract;
   // HOLD PROBES
   logic [NumRegions-1:0][HoldDepth-1:0] hold_timeout;
   logic [NumRegions-1:0][HoldDepth-1:0][BinW-1:0] hold_label;
+  logic [NumRegions-1:0][HoldDepth-1:0] hold_used;
   logic [NumRegions-1:0] held_load;
 
   for (genvar r = 0; r < NumRegions; r++) begin : g_probe
     logic [BinW-1:0] distance;
     assign hold_timeout[r] = g_buf[r].u_buf.timeout;
     assign hold_label[r] = g_buf[r].u_buf.hold_bin;
+    assign hold_used[r] = g_buf[r].u_buf.hold_valid;
     assign distance = u_match.claim_past_q.end_bin - u_match.u_fetch.g_region[r].issue_bin;
     assign held_load[r] = u_match.u_fetch.g_region[r].load && u_match.claim_past_q.valid
         && (u_match.u_fetch.g_region[r].issue_age >= Horizon)
@@ -712,6 +714,66 @@ module tb_extract;
     wait_until_bin(first + 7 + HoldAgeLimit + 1);
   endtask
 
+  // Hold entries in use over all regions
+  function automatic int holds_in_use();
+    int count = 0;
+    for (int r = 0; r < NumRegions; r++) begin
+      count += $countones(hold_used[r]);
+    end
+    return count;
+  endfunction
+
+  function automatic bit bin_held(int region, int bin);
+    for (int h = 0; h < HoldDepth; h++) begin
+      if (hold_used[region][h] && (hold_label[region][h] == BinW'(bin))) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // The second window starts one bin after the first one ends, and the second event is
+  // accepted while the first still waits to read its newest bin. The bin just older than the
+  // second window is no concern of the second event, so the first one stays its last reader
+  // and must release its hold entry after the read.
+  task automatic adjacent_behind_stall(int latency);
+    int first;
+    int last_bin;
+    first = abs_bin + 1;
+    last_bin = first + 3;
+    wait_bins(8);
+    for (int k = 0; k < 3; k++) begin
+      put_hits(0, first + k, 20, 32 * k);
+    end
+    put_hits(0, last_bin, 5, 96);
+    wait_hits_sent();
+    wait_until_bin(last_bin + latency);
+    repeat (2) @(posedge clk);
+    body_stalled = 1'b1;
+    send_accept(latency, 4, 1'b1);
+
+    wait_until_bin(last_bin + 3 + 98);
+    repeat (2) @(posedge clk);
+    accept_end     = last_bin + 3;
+    accept_window  = 3;
+    accept_exact   = 1'b1;
+    accept_request = 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Both events wait behind the stall until every bin of theirs is held
+    wait_until_bin(last_bin + 3 + Horizon + 2);
+    if (!bin_held(0, last_bin)) begin
+      fail($sformatf("region 0 bin %0d is not held behind the stall", last_bin));
+    end
+    body_stalled = 1'b0;
+    wait_sealed();
+    wait_bins(2);
+    if (holds_in_use() != 0) begin
+      fail($sformatf("%0d hold entries still in use after both events were read",
+                     holds_in_use()));
+    end
+  endtask
+
   // Rows count up per region, so no two hits of one bin share a word
   task automatic random_hits(int region, int bin, int count);
     put_hits(region, bin, count, row_next[region]);
@@ -811,6 +873,12 @@ module tb_extract;
     claim_over_held(1'b0, 0);
     for (int offset = 0; offset <= 8; offset += 2) begin
       claim_over_held(1'b1, offset);
+    end
+    $display("second window starts right after the first");
+    // The first event is accepted a few bins ahead of the second one, so its newest bin is
+    // requested but still unread and within the horizon when the second claim passes.
+    for (int latency = 96; latency >= 88; latency -= 2) begin
+      adjacent_behind_stall(latency);
     end
     $display("random phase");
     random_phase();
