@@ -347,13 +347,14 @@ of the boundary check that the fix of S1 made possible, and it is open.
    * - S3
      - The unit runs give every port 600 ps input and 600 ps output delay. These compose only if the
        part of a boundary path in the driving unit stays within 600 ps and the part in the receiving
-       unit within 600 ps. On the netlist of ``make synth``, 447 of 2,283 boundary nets are over, the
-       worst with 1,355 ps of logic past the ``plt_timebase`` port, and three driving parts exceed
-       600 ps because the time base passes through ``plt_match`` into ``plt_buf`` and ``psel_i`` through
-       ``plt_ctl`` into ``plt_mask``.
+       unit within 600 ps. On the netlist of ``make synth``, 444 of 2,283 boundary nets are over, the
+       worst with 1,317 ps of logic past the ``plt_timebase`` port. Three driving parts exceed 600 ps
+       (844 ps from ``plt_match`` into ``plt_trig``, 733 ps from ``plt_ctl`` into ``plt_mask`` and
+       716 ps from ``plt_match`` into ``plt_buf``), partly because the time base passes through
+       ``plt_match`` into ``plt_buf`` and ``psel_i`` through ``plt_ctl`` into ``plt_mask``.
      - high
      - Open. Budgets that add up to the period less the uncertainty (900 ps input and 1,500 ps output,
-       say) would pass before placement, but the laid-out ``plt_buf`` already needs 1,680 ps from
+       say) would pass before placement, but the laid-out ``plt_buf`` already needs 1,676 ps from
        ``tb_i`` to its next pointers. The pass-through paths and the time-base fan-out in ``plt_buf``
        must be registered, or those units laid out together.
      - ``make synth`` (fails)

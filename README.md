@@ -124,58 +124,67 @@ continuous assignments, so the figure overstates how much combinational logic th
 
 `make synth` takes the full design through the flow's synthesis with the slang frontend and
 `SYNTH_ARGS = -noabc`. The hook `syn/hierarchy.tcl` maps instances with equal bodies onto one module and
-keeps `plt_buf`, `plt_cap`, `plt_mask_bank`, `plt_mask_sweep` and the configuration voters `plt_tmr_vote` as
-instances, so each region unit is synthesized once and the three voters of every configuration bit stay
-apart. `syn/sta.tcl` then reads the flow's reports and checks that each of the 369 configuration bits keeps
-three flops, each reloaded only through its own voter, with no net shared between the three paths.
+keeps every unit (`plt_timebase`, `plt_cap`, `plt_buf`, `plt_match`, `plt_frame`, `plt_mask`, `plt_trig`,
+`plt_ctl`) and, inside them, `plt_mask_bank`, `plt_mask_sweep` and the configuration voters `plt_tmr_vote`
+as instances. The netlist so has the unit boundaries of the unit layouts, each region unit is synthesized
+once, and the three voters of every configuration bit stay apart. `syn/sta.tcl` then reads the flow's
+reports and checks that each of the 369 configuration bits keeps three flops, each reloaded only through
+its own voter, with no net shared between the three paths.
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 643,005 |
-| Flops | 74,610 |
+| Cells | 644,942 |
+| Flops | 74,615 |
 | RAM macros | 19 |
-| Area | 93,748 um^2 |
-| Worst setup slack before placement, WC / BC | +869 ps / +1,617 ps |
+| Area | 94,059 um^2 |
+| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +769 ps / +1,547 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
-| Run time and peak memory | 31 minutes, 3.5 GB |
+| Boundary nets over the unit port budgets | 444 of 2,283 (the target fails) |
+| Run time and peak memory | 20 minutes of CPU in synthesis (51 minutes on a loaded machine), 4 minutes for the checks, about 5 GB |
 
-The kept module boundaries cost about 3.5 % more cells than the last flat run of `make synth` (613,142
-cells, +1,102 ps), because no logic is optimized across them. The figures above are for the final RTL.
+`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts. At
+the first pin past the boundary, the arrival must be at most the 600 ps input delay and the required time
+at least the period less the setup uncertainty and the 600 ps output delay. This covers setup to data
+pins at both corners, before placement, with ideal clocks and no wire delay. It does not cover hold, the
+skew between the trees of two units, the wires between them, the resets or the asynchronous inputs.
+On the final RTL, 444 nets are over, so `make synth` fails. The worst is from `plt_timebase` into
+`plt_match` (300 ps in the driving unit, 1,317 ps in the receiving one), because the time base passes
+through `plt_match` into `plt_buf`. The whole paths meet timing before placement, as the slack above
+shows, but the unit layouts do not bound them (see the known issues).
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
-BC corners. `syn/sta.tcl` takes the setup and hold slack of each corner from OpenSTA on the final database
-and the rest from the flow's reports, and prints one row per unit.
+BC corners, and 100 ps setup and 20 ps hold uncertainty. The ports are timed against a virtual clock
+whose source latency `syn/cts.tcl` sets, once the clock tree is built and before timing is repaired, to
+the mean insertion delay of the unit's own tree at WC. A unit-boundary path so sees both ends on trees of
+equal depth, as in the assembled block. At BC the tree is faster than that figure, which leaves the output
+hold paths pessimistic there. `syn/sta.tcl` takes the setup and hold slack of each corner from OpenSTA on
+the final database, the port clock latency from the clock-tree log and the rest from the flow's reports,
+and prints one row per unit.
 
-| Unit | Cells | Area (um^2) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
-|---|---|---|---|---|---|---|
-| `plt_timebase` | 386 | 51 | +1,428 / +3 | +1,684 / +24 | 0 | `make pnr PNR_UNIT=plt_timebase` |
-| `plt_cap` | 616 | 89 | +1,175 / +16 | +1,243 / +34 | 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_trig` | 25,497 | 3,671 | +706 / +55 | +1,149 / +22 | 0 | `make pnr PNR_UNIT=plt_trig` |
-| `plt_frame` | 3,647 | 3,936 | +776 / +73 | +1,059 / +13 | 0 | `make pnr PNR_UNIT=plt_frame` |
-| `plt_ctl` | 20,212 | 2,313 | +1,018 / +38 | +1,221 / +27 | 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_mask` | 55,720 placed | 12,069 | +22 / +17, worst of both corners after global routing | | 788 after the third routing pass | `make pnr PNR_UNIT=plt_mask` (stopped) |
-| `plt_buf` | 63,345 placed | 7,585 (cells) | -1 / +31, worst of both corners after global routing | | 20,386 after the first routing pass | `make pnr PNR_UNIT=plt_buf` (stopped) |
+| Unit | Cells | Area (um^2) | Port clock latency (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
+|---|---|---|---|---|---|---|---|
+| `plt_timebase` | 383 | 51 | 86.0 | +1,250 / +46 | +1,500 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_cap` | 582 | 86 | 121.4 | +1,103 / +36 | +1,155 / +17 | 0 | `make pnr PNR_UNIT=plt_cap` |
+FRAME_ROW
+CTL_ROW
+| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
-`plt_buf` was laid out twice at full size and missed both times, on the RTL before the change that takes
-the late flag of the expiring slot from a local copy, which moved its worst path before placement from
-+327 ps to +698 ps. In the second run the clock-tree step added 694 hold buffers, in chains from the input
-ports (`append_i`, `walk_req_i`, `tb_i`) into the flops and the hit SRAM's data pins. After global routing (no overflow) the worst slack over both corners was -1 ps setup
-(-1.4 ps in all), from `tb_i` into the next pointers through 18 of those buffers, and +31 ps hold.
-Detailed routing left 20,386 violations after its first pass (36 minutes, 18.2 GB peak on 5 threads), 74 %
-of them on M2, and was stopped in its second pass to free the machine. `plt_ctl` showed the same mix in
-its first pass (4,470 violations, 74 % on M2) and ended with none, so the router had not failed. The first
-run had been stopped at 60 % of the first pass.
+`plt_buf` is a miss at its first attempt under these constraints. The clock-tree step added 83 hold
+buffers and global routing 180 more, against 694 at the clock tree under the earlier constraints. After
+global routing (no overflow) the worst setup slack was -10.9 ps at WC, from `tb_i` through 23 cells of logic
+and fan-out buffers into the next pointers, 1,676 ps after the 600 ps input delay, and the worst hold
+slack +0.4 ps. The flow repairs no timing after global routing, so the layout would most likely have
+ended with a setup miss of that size. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB
+peak on 5 threads) and passed 22 GB in its second, so it was stopped to keep the machine, and with it
+this session, alive.
 
-`plt_mask` was laid out once with the final RTL, and the run was stopped in detailed routing before it
-finished. The clock-tree step added 5,032 hold buffers, and after global routing (no overflow) the
-worst slack over both corners was +22 ps setup and +17 ps hold. Detailed routing went from 13,550
-violations after its first pass to 1,382 after its second and 788 after its third (82 minutes, 19.0 GB
-peak on 6 threads).
-`plt_match` has not been laid out with the final RTL. It is larger than `plt_buf`, and one layout at a
-time left no room for it. The other rows are of the final RTL, with every net routed, and the RTL of
-`plt_cap` has not changed since its layout. Area includes the RAM macros. On the laid-out `plt_ctl` the
-triplication check also passes, with all 369 configuration bits kept apart.
+`plt_match`, `plt_mask` and `plt_trig` have not been laid out under these constraints. Under the earlier
+constraints (ports timed from the ideal clock edge, no uncertainty), `plt_trig` passed (25,497 cells,
++706 / +55 ps at WC, +1,149 / +22 ps at BC, no DRC violation), `plt_mask` was stopped in detailed
+routing with 788 violations after its third pass, and `plt_match` was not laid out. Area includes the
+RAM macros. The `plt_timebase` row was laid out before `make synth` kept every unit, which does not change
+a unit run.
 
 ### Netlist tests
 
