@@ -15,6 +15,10 @@ export SDC_FILE             = $(PLT_ROOT)/syn/constraint.sdc
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(PLT_ROOT)/syn/cts.tcl
 
+# Hold is repaired with 50 ps to spare, because the parasitics of detailed routing took up to 42 ps
+# from outputs that global routing had left at +0.3 ps at BC (plt_frame).
+export HOLD_SLACK_MARGIN      = 50
+
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc

@@ -216,21 +216,25 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,147 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- `plt_match` has not been laid out with the final RTL, and the `plt_mask` layout was stopped in detailed
-  routing, as the section above says. Release 1.0 waits for both.
-- The `plt_buf` layout missed twice at full size. Its best figures are -1 ps setup and +31 ps hold after
-  global routing and 20,386 router violations after the first detailed-routing pass, on the RTL before
-  its last timing change (`make pnr PNR_UNIT=plt_buf`).
+- Release 1.0 is not reached. `plt_match`, `plt_mask` and `plt_trig` have not been laid out under the
+  current constraints, the `plt_buf` layout was stopped in detailed routing, and the netlist tests have
+  not been run on the final RTL, as the sections above say.
+- The unit port budgets do not compose. `make synth` fails its boundary check with 444 of 2,283 nets over
+  the 600 ps input and output budgets, the worst with 1,317 ps of logic past the `plt_timebase` port, and
+  three units pass paths through from one port to another (`plt_match` from the time base to `plt_buf`,
+  `plt_ctl` from `psel_i` to `plt_mask`). The whole paths meet timing before placement (+769 ps at WC), but
+  no unit layout bounds the part of a boundary path that lies in the other unit.
+- The `plt_buf` layout misses setup at its first attempt under the current constraints: -10.9 ps at WC
+  after global routing, from `tb_i` into the next pointers, and 19,146 router violations after the first
+  detailed-routing pass, where it was stopped at 22 GB (`make pnr PNR_UNIT=plt_buf`). Under the earlier
+  constraints it missed twice (-1 ps after global routing, 20,386 violations after the first pass).
+- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster, so output
+  hold paths are judged against a later capture than the assembled block would give, and the flow may add
+  hold buffers on them that the block does not need.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
-  apart. The `plt_ctl` layout has no such clone.
-- `syn/constraint.sdc` sets no clock uncertainty, so the slack figures carry no margin for jitter.
-- `syn/constraint.sdc` times the ports of a unit from the ideal edge at `clk_i`, while the unit's own
-  clock tree reaches its flops about 400 to 450 ps later at WC. A unit layout therefore takes the insertion
-  delay as setup margin on its input paths, and the clock-tree step pays it back with hold buffers on them
-  (5,032 in `plt_mask`, 1,128 in `plt_trig`, 1,210 in `plt_ctl`, 619 in `plt_frame`, 694 in `plt_buf`). Paths across
-  unit boundaries must be timed again on the assembled block. Taking the port delays from a clock pin of
-  each unit's tree would remove most of these buffers, but every unit would have to be laid out again.
+  apart. The triplication check passes on the netlist of `make synth`; `plt_ctl` has not yet been laid out
+  with the current RTL.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
   needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 7
