@@ -65,7 +65,9 @@ which check the link code.
 | `make top` | the top-level tests |
 | `make formal` | the buffer ownership and frame order proofs |
 | `make formal-long` | the frame order proof at 26 cycles, outside CI |
-| `make mutants` | the mutant table in `mutants/table.csv` |
+| `make mutants` | the mutant table in `mutants/table.csv`, each row against its unit test |
+| `make mutants-top` | each mutant against its top-level test, outside CI |
+| `make mutants-equiv` | the equivalence proofs of the waived mutants, outside CI |
 | `make coverage` | line, branch and cover-point coverage of the RTL over all tests |
 | `make target3-full` | target 3 over all 256 columns, outside CI |
 | `make synth` | ASAP7 synthesis of the full design, outside CI |
@@ -111,7 +113,7 @@ requirements.
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 7 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
-| Mutants (30 one-line faults, `mutants/table.csv`, deliberate test bugs applied to copies) | 28 killed, 2 waived with reasons in `mutants/waived.csv`; rows whose lines are gone are listed in `mutants/removed.csv` | `make mutants` |
+| Mutants (105 one-line faults on 31 RTL files, 40 control, 40 data and 25 reset, `mutants/table.csv`, deliberate test bugs applied to copies) | 93 killed by the test named in their row, 10 proved equivalent (`make mutants-equiv`), 2 equivalent by reading (M58, M59); rows that do not build or whose lines are gone are in `mutants/removed.csv` | `make mutants` |
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
 99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
@@ -291,4 +293,14 @@ that is not run, with its reason.
   unit tests of the buffer and match reach internal state for their checks.
 - Coverage is line and branch coverage from Verilator, which does not instrument continuous assignments.
   Toggle and expression coverage are not run.
-- The two waived mutants were found equivalent by reading the code, not proved with eqy.
+- Mutants M58 and M59 (the ECC double-error address of `plt_mask`) are equivalent by reading, not
+  proved, because a miter of `plt_mask` with its bank RAMs was too large to finish. The proofs of M32 and
+  M35 run at 16 entries, 8 slots and 2 hold entries.
+- `make mutants-top` has not been run over the table. Each row needs its own build of the top-level
+  testbench (7 minutes on two threads of a quiet machine), about 10 hours of one job for the table.
+  Only M36, M67 and the three rows of `plt_top` have been run against a top-level test.
+- `plt_sync` has one mutant, `plt_tmr_vote` one, and `plt_gf256` and `plt_ram_1p` two each, because no
+  further line of theirs matches an operator of the fixed list. The RAM macro wrappers get none.
+- The `two_cycle_delay` assertion of `plt_sync` fails on a reset pulse that falls between two clock edges,
+  because it samples the reset only at the edges. The unit test of the synchronizers holds every reset
+  across an edge.
