@@ -190,28 +190,26 @@ a unit run.
 
 ### Netlist tests
 
-`make gate-x` passes on the netlist of the current RTL. Started from unknown state in Icarus, the
-netlist leaves reset with every ready, valid, busy, accept, irq and chain control output known, and they
-stay known for the 426 cycles checked (9.4 minutes, 7.2 GB). On the netlist before the last control fixes
-it failed, because `cfg_data_o` was not low in reset.
+`make gate-x` passes on the netlist of the final RTL from `make synth`. Started from unknown state in
+Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
+known, and they stay known for the 426 cycles checked (6 minutes). On a netlist before an earlier control
+fix it failed, because `cfg_data_o` was not low in reset.
 
-`make gate-test` passes on the netlist of the current RTL.
-`smoke` runs its 5,158 cycles (12 hits, one accept and one frame) with no error. `random_traffic` runs
-163,256 cycles with 8,822 hits, 13 accepts and 13 frames, and puts all 623 in-window hits in frames with
-no bin flagged. Both links decode with reedsolo. With copy 1 of configuration bit 368 upset at clock edge
-1000 in a second `smoke` run, the copies disagree for one cycle, the only error is the one TMR
-correction that the counter check does not expect, and the link still decodes. The whole target took 30
-minutes with `VJOBS=3` on a loaded machine, at most 3.9 GB in one process, of which `random_traffic`
-took about 17 minutes.
+`make gate-test` passes on the same netlist. `smoke` runs its 5,158 cycles (12 hits, one accept and one
+frame) with no error. `random_traffic` runs 163,256 cycles with 8,822 hits, 13 accepts and 13 frames,
+and puts all 623 in-window hits in frames with no bin flagged. Both links decode with reedsolo. With
+copy 1 of configuration bit 368 upset at clock edge 1000 in a second `smoke` run, the copies disagree for
+one cycle, the only error is the one TMR correction that the counter check does not expect, and the link
+still decodes. The whole target took 22 minutes with `VJOBS=3` beside a layout.
 
 The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
 `plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
 As a hierarchical block it also passed on an earlier netlist, but needed 9.4 GB, because the first
 Verilator run keeps 3.5 GB while the blocks are built. The cell models are written by yosys from the
 Liberty files, and Verilator reads them faster than the stock models (98 s against 148 s for `plt_buf`).
-`make gate-cells` checks them against the stock models for all 61 cell types of the netlist, with every
+`make gate-cells` checks them against the stock models for all 73 cell types of the netlist, with every
 input combination of the combinational cells and 4,000 random steps of each flop, including the
-asynchronous set and reset of `DFFASRHQNx1`. All 7,147 checks agree.
+asynchronous set and reset of `DFFASRHQNx1`. All 7,281 checks agree.
 
 ## Known issues
 
@@ -219,8 +217,8 @@ Each line is a missed target, a weakness found by a test, a review or by reading
 that is not run, with its reason.
 
 - Release 1.0 is not reached. `plt_match`, `plt_mask` and `plt_trig` have not been laid out under the
-  current constraints, the `plt_buf` layout was stopped in detailed routing, and the netlist tests have
-  not been run on the final RTL, as the sections above say.
+  current constraints, and the `plt_buf` layout was stopped in detailed routing, as the section above
+  says.
 - The unit port budgets do not compose. `make synth` fails its boundary check with 444 of 2,283 nets over
   the 600 ps input and output budgets, the worst with 1,317 ps of logic past the `plt_timebase` port, and
   three units pass paths through from one port to another (`plt_match` from the time base to `plt_buf`,
