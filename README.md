@@ -168,8 +168,8 @@ and prints one row per unit.
 |---|---|---|---|---|---|---|---|
 | `plt_timebase` | 383 | 51 | 86.0 | +1,250 / +46 | +1,500 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 121.4 | +1,103 / +36 | +1,155 / +17 | 0 | `make pnr PNR_UNIT=plt_cap` |
-FRAME_ROW
-CTL_ROW
+| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
+| `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped) |
 
 `plt_buf` is a miss at its first attempt under these constraints. The clock-tree step added 83 hold
@@ -180,6 +180,13 @@ slack +0.4 ps. The flow repairs no timing after global routing, so the layout wo
 ended with a setup miss of that size. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB
 peak on 5 threads) and passed 22 GB in its second, so it was stopped to keep the machine, and with it
 this session, alive.
+
+`plt_frame` misses hold at BC. In its first run the global-routing repair left its outputs at +0.3 ps,
+and detailed routing took them to -42 ps (`derand_level_o`) and the derandomizer macro to -2.6 ps. The
+flow now repairs hold with 50 ps to spare (`HOLD_SLACK_MARGIN`), and with that the second run stopped in
+the clock-tree step when the resizer reached its buffer limit after 1,049 hold buffers. `plt_ctl` was laid
+out with the margin and passes, and the triplication check passes on it, with all 369 configuration
+bits kept apart. `plt_timebase` and `plt_cap` were laid out before the margin was set.
 
 `plt_match`, `plt_mask` and `plt_trig` have not been laid out under these constraints. Under the earlier
 constraints (ports timed from the ideal clock edge, no uncertainty), `plt_trig` passed (25,497 cells,
@@ -217,8 +224,8 @@ Each line is a missed target, a weakness found by a test, a review or by reading
 that is not run, with its reason.
 
 - Release 1.0 is not reached. `plt_match`, `plt_mask` and `plt_trig` have not been laid out under the
-  current constraints, and the `plt_buf` layout was stopped in detailed routing, as the section above
-  says.
+  current constraints, the `plt_buf` layout was stopped in detailed routing, and `plt_frame` misses
+  hold, as the section above says.
 - The unit port budgets do not compose. `make synth` fails its boundary check with 444 of 2,283 nets over
   the 600 ps input and output budgets, the worst with 1,317 ps of logic past the `plt_timebase` port, and
   three units pass paths through from one port to another (`plt_match` from the time base to `plt_buf`,
@@ -233,8 +240,14 @@ that is not run, with its reason.
   hold buffers on them that the block does not need.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
-  apart. The triplication check passes on the netlist of `make synth`; `plt_ctl` has not yet been laid out
-  with the current RTL.
+  apart. The `plt_ctl` layout has no such clone.
+- `plt_frame` misses hold at BC twice under the current constraints: -42 ps on `derand_level_o` after
+  detailed routing without a hold margin, and a stop at the resizer's buffer limit in the clock-tree step
+  with the 50 ps margin (`make pnr PNR_UNIT=plt_frame`). Its output hold at BC carries the pessimism of
+  the WC port clock latency.
+- A CI run took 42 minutes on this 8-core machine beside a layout and the netlist tests, with 215 minutes
+  of CPU time, most of it in `make mutants`. On a machine with 2 cores it would come close to the
+  120-minute limit.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
   needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 7
