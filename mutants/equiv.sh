@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
-# Prove mutants equivalent to the design: each row with a harness formal/mutants/<id>_miter.sv and a
-# task formal/mutants/<id>.sby, or a Yosys script formal/mutants/<id>.ys, runs there against a copy
-# of its file with the row applied and the module renamed <module>_mutant. sby and the script exit
+# Prove mutants equivalent to the design: each row with a task formal/mutants/<id>.sby, or a Yosys
+# script formal/mutants/<id>.ys, runs there against a copy of its file with the row applied and the
+# module renamed <module>_mutant. The task names its harness, which rows of one module may share. sby and the script exit
 # nonzero on a failed or undecided proof.
 # Usage: mutants/equiv.sh [id...]   (default: every row with a task)
 set -uo pipefail
@@ -27,7 +27,7 @@ for r in csv.DictReader(open(sys.argv[1])):
   copy="$work/$id"
   rm -rf "$copy" && mkdir -p "$copy"
   cp "$root"/rtl/*.sv "$root"/rtl/*.svh "$copy"
-  cp "$root/formal/mutants/${name}".* "$root/formal/mutants/${name}"_* "$copy" 2>/dev/null
+  cp "$root/formal/mutants/${name}".* "$root"/formal/mutants/*_miter.sv "$copy"
   current=$(sed -n "${line}p" "$copy/$file" | sed 's/^ *//')
   if [ "$current" != "$old" ]; then
     echo "$id GONE (line $line of $file changed)"

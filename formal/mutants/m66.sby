@@ -5,8 +5,8 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_fifo.sv plt_match_write.sv plt_match_write_mutant.sv m66_miter.sv --top m66_miter
-prep -top m66_miter
+read_slang -D SYNTHESIS -D FORMAL -I. plt_pkg.sv plt_fifo.sv plt_match_write.sv plt_match_write_mutant.sv plt_match_write_miter.sv --top plt_match_write_miter
+prep -top plt_match_write_miter
 
 [files]
 plt_assert.svh
@@ -14,4 +14,4 @@ plt_pkg.sv
 plt_fifo.sv
 plt_match_write.sv
 plt_match_write_mutant.sv
-m66_miter.sv
+plt_match_write_miter.sv

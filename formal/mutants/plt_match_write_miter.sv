@@ -1,5 +1,5 @@
-// Equivalence of mutant M28 in plt_match_write, with the skip flag compared as plt_match reads it.
-module m28_miter
+// Equivalence of plt_match_write and a mutant copy, with the skip flag compared as plt_match reads it.
+module plt_match_write_miter
   import plt_pkg::*;
 (
     input logic                     clk_i,
