@@ -118,18 +118,22 @@ proc port_latency {} {
 
 # UNIT BOUNDARIES
 # A unit run times each port against a budget, the input and output delays of clk_ports. A path
-# from unit A into unit B therefore meets what both runs assumed only if the part in A (clock to
-# output included) arrives within B's input delay and the part in B (setup included) fits within
-# A's output delay. Before placement the clocks are ideal, and here the whole path is timed once
-# against T - U, where T is the period and U the setup uncertainty. Both budgets hold when, at the
-# first pin past the boundary, the arrival is at most the input delay and the required time is at
-# least T - U - output delay. U is taken once on each side and must not be subtracted again.
+# from a flop in unit A to a flop in unit B has a part in A (clock to output included) and a part
+# in B (setup included). B's run timed B's part after an arrival at B's input delay, and A's run
+# timed A's part against a capture at A's output delay before the edge. So B's run bounds the
+# whole path when A's part is at most B's input delay, and A's run bounds it when B's part is at
+# most A's output delay; a path that meets neither is bounded by no unit run. Before placement the
+# clocks are ideal, and here the whole path is timed once against T - U, where T is the period and
+# U the setup uncertainty. At the first pin past the boundary, A's part is the arrival and B's part
+# is T - U less the required time. U is taken once on each side and must not be subtracted again.
+# A net is over when the worst arrival at one of its loads exceeds the input delay and the worst
+# part behind that load exceeds the output delay. The two worst figures may come from different
+# paths, so the check can flag a net whose every path is bounded, never the reverse.
 #
 # The unit is the instance name in front of the first "/" of a cell name, because every unit is a
-# kept module. The glue of plt_top forms the group "top", which has no budgets of its own. The
-# input delay is checked where a unit receives and the output delay where a unit drives, so the
-# glue on a path, and a chip port delay where the path starts or ends in the glue, count in the
-# part that the unit sees beyond its own port.
+# kept module. The glue of plt_top forms the group "top", which has no budgets of its own and no
+# unit run, so where a path starts or ends in the glue (a chip port, its delay included) the part
+# in the unit alone must fit the unit's budget.
 #
 # This covers setup to data pins at both corners, before placement, without wire delay and with
 # ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
@@ -192,6 +196,7 @@ proc check_boundaries {} {
   set nets 0
   set over 0
   set over_units 0
+  set over_pins {}
   array set worst {all -1e30 units -1e30}
   foreach net [[ord::get_db_block] getNets] {
     set driver ""
@@ -215,7 +220,14 @@ proc check_boundaries {} {
       set beyond [expr {$period - $uncertainty - $required}]
       set driving [expr {$receiver eq "top" ? -1e30 : $arrival}]
       set receiving [expr {$driver eq "top" ? -1e30 : $beyond}]
-      set pin_excess [expr {max($driving - $input, $receiving - $output)}]
+      if {"top" in [list $driver $receiver]} {
+        set pin_excess [expr {max($driving - $input, $receiving - $output)}]
+      } else {
+        set pin_excess [expr {min($driving - $input, $receiving - $output)}]
+      }
+      if {$pin_excess > 0} {
+        lappend over_pins [list $pin_excess $driver $receiver [$net getName] $arrival $beyond]
+      }
       foreach kind [list all [expr {"top" in [list $driver $receiver] ? "all" : "units"}]] {
         dict set excess $kind [expr {max([dict get $excess $kind], $pin_excess)}]
         if {$pin_excess > [lindex $worst($kind) 0]} {
@@ -249,6 +261,17 @@ proc check_boundaries {} {
       expr {$most($pair,$key) < -1e29 ? "-" : round($most($pair,$key))}}]
     puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
       {*}$parts]"
+  }
+  # the 20 worst nets, each once
+  set listed {}
+  foreach item [lsort -real -decreasing -index 0 $over_pins] {
+    lassign $item pin_excess driver receiver name driving receiving
+    if {$name in $listed || [llength $listed] == 20} {
+      continue
+    }
+    lappend listed $name
+    puts "over budget: $driver -> $receiver net $name, driving part [format %.0f $driving] ps,\
+      receiving part [format %.0f $receiving] ps"
   }
   puts "boundary budgets: input [format %.0f $input] ps, output [format %.0f $output] ps,\
     nets checked: $nets, over budget: $over, of which between two units: $over_units"
