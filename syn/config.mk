@@ -15,9 +15,14 @@ export SDC_FILE             = $(PLT_ROOT)/syn/constraint.sdc
 export SKIP_CTS_REPAIR_TIMING = 1
 export POST_CTS_TCL           = $(PLT_ROOT)/syn/cts.tcl
 
-# Hold is repaired with 50 ps to spare, because the parasitics of detailed routing took up to 42 ps
-# from outputs that global routing had left at +0.3 ps at BC (plt_frame).
+# Hold is repaired to 0 ps. With 50 ps to spare, set after detailed routing took up to 42 ps from
+# plt_frame outputs that global routing had left at +0.3 ps at BC, plt_trig needed over 5,000 buffers
+# to lift its 3,268 direct flop-to-flop and output paths by 10 ps and stopped at the resizer's buffer
+# limit. plt_ctl was laid out with the margin and keeps it.
+export HOLD_SLACK_MARGIN      = 0
+ifeq ($(PLT_TOP),plt_ctl)
 export HOLD_SLACK_MARGIN      = 50
+endif
 
 # SYNTHESIS
 export SYNTH_HDL_FRONTEND = slang
