@@ -15,6 +15,7 @@ module tb_sync;
   int unsigned cycles;
   int unsigned errors;
   int unsigned releases_checked;
+  int unsigned short_pulses;
   int unsigned words_checked;
 
   plt_rst_sync u_rst_sync (
@@ -68,36 +69,55 @@ module tb_sync;
   // Sampled away from both edges, so the comparison never races the flops
   always @(negedge clk) begin
     if (rst_sync_n !== release_seen[1])
-      fail($sformatf("rst_no %b, two edges after the release it is %b", rst_sync_n, release_seen[1]));
-    if (data_sync !== data_seen[1])
-      fail($sformatf("q_o %b, expected %b", data_sync, data_seen[1]));
+      fail($sformatf("rst_no %b, two edges after the release it is %b", rst_sync_n, release_seen[1]
+           ));
+    if (data_sync !== data_seen[1]) fail($sformatf("q_o %b, expected %b", data_sync, data_seen[1]));
     words_checked++;
   end
 
   // ASYNCHRONOUS ASSERTION
-  task automatic reset_pulse();
+  // A pulse between edges is asserted and released within one clock period, so no rising edge sees
+  // rst_n low. The flops must still take their reset values and restart the two-edge release.
+  task automatic reset_pulse(bit between_edges);
     int unsigned offset;
+    int unsigned width;
+    logic [Width-1:0] first_sample;
     @(posedge clk);
-    offset = $urandom_range(1, 9);
+    offset = between_edges ? $urandom_range(1, 7) : $urandom_range(1, 9);
     #(offset);
     rst_n = 1'b0;
     #0;
     #1;
     if (rst_sync_n !== 1'b0) fail("rst_no not low one time unit after rst_ni fell");
-    if (data_sync !== ResetValue) fail($sformatf("q_o %b in reset, expected %b", data_sync, ResetValue));
-    // The reset spans at least one rising edge, which the two-cycle assertion of plt_sync needs
-    repeat ($urandom_range(1, 3)) @(posedge clk);
-    #($urandom_range(1, 9));
+    if (data_sync !== ResetValue)
+      fail($sformatf("q_o %b in reset, expected %b", data_sync, ResetValue));
+
+    if (between_edges) begin
+      width = $urandom_range(1, 8 - offset);
+      #(width);
+      if (rst_sync_n !== 1'b0) fail("rst_no high before the release");
+      if (data_sync !== ResetValue)
+        fail($sformatf("q_o %b in reset, expected %b", data_sync, ResetValue));
+    end else begin
+      repeat ($urandom_range(1, 3)) @(posedge clk);
+      #($urandom_range(1, 9));
+    end
     rst_n = 1'b1;
 
     // Release: low at the first edge, high from the second
     @(posedge clk);
     #1;
     if (rst_sync_n !== 1'b0) fail("rst_no high one edge after the release");
+    if (data_sync !== ResetValue)
+      fail($sformatf("q_o %b one edge after the release, expected %b", data_sync, ResetValue));
+    first_sample = data_seen[0];
     @(posedge clk);
     #1;
     if (rst_sync_n !== 1'b1) fail("rst_no still low two edges after the release");
+    if (data_sync !== first_sample)
+      fail($sformatf("q_o %b two edges after the release, expected %b", data_sync, first_sample));
     releases_checked++;
+    if (between_edges) short_pulses++;
   endtask
 
   // STIMULUS
@@ -106,6 +126,7 @@ module tb_sync;
     cycles = 0;
     errors = 0;
     releases_checked = 0;
+    short_pulses = 0;
     words_checked = 0;
     data = '0;
     rst_n = 1'b0;
@@ -125,14 +146,18 @@ module tb_sync;
       begin
         for (int i = 0; i < Resets; i++) begin
           repeat ($urandom_range(5, 60)) @(posedge clk);
-          reset_pulse();
+          reset_pulse(i % 2 == 1);
         end
       end
     join
 
-    if (releases_checked != Resets) fail($sformatf("%0d of %0d releases checked", releases_checked, Resets));
+    if (releases_checked != Resets)
+      fail($sformatf("%0d of %0d releases checked", releases_checked, Resets));
+    if (short_pulses != Resets / 2)
+      fail($sformatf("%0d of %0d pulses between edges checked", short_pulses, Resets / 2));
     if (errors != 0) $fatal(1, "FAIL tb_sync: %0d errors", errors);
-    $display("PASS tb_sync: %0d releases, %0d samples", releases_checked, words_checked);
+    $display("PASS tb_sync: %0d releases (%0d after pulses between edges), %0d samples",
+             releases_checked, short_pulses, words_checked);
     $finish;
   end
 
