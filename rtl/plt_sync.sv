@@ -26,7 +26,24 @@ module plt_sync #(
 
   assign q_o = sync_q;
 
-  `PLT_ASSERT(two_cycle_delay, $past(rst_ni, 2) && $past(rst_ni) |-> q_o == $past(d_i, 2))
-  `PLT_ASSERT(reset_value_after_reset, $rose(rst_ni) |-> q_o == ResetValue ##1 q_o == ResetValue)
+`ifndef SYNTHESIS
+  localparam int unsigned Stages = 2;
+  localparam int unsigned EdgeCountW = $clog2(Stages + 1);
+
+  // The edges since the release are counted by a flop on the same asynchronous reset, because a
+  // reset pulse between two edges clears the stages although no edge samples rst_ni low.
+  logic [EdgeCountW-1:0] release_edges_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_edges_q <= '0;
+    end else if (release_edges_q != EdgeCountW'(Stages)) begin
+      release_edges_q <= release_edges_q + 1'b1;
+    end
+  end
+
+  `PLT_ASSERT(two_cycle_delay, release_edges_q == EdgeCountW'(Stages) |-> q_o == $past(d_i, Stages))
+  `PLT_ASSERT(reset_value_after_reset, release_edges_q != EdgeCountW'(Stages) |-> q_o == ResetValue)
+`endif
 
 endmodule
