@@ -44,7 +44,7 @@ unit: $(addprefix unit-,$(UNITS))
 $(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
 	@mkdir -p $(BUILD)/unit/$*
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$* -o sim --top-module tb_$* \
-	  -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
+	  $(wildcard dv/unit/$*/*.vlt) -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
 	cd $(BUILD)/unit/$* && PATH=$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
 
 # TOP-LEVEL TESTS
@@ -54,10 +54,11 @@ TOP_LIST  ?= dv/top/tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
 test_args  = awk -v name=$(1) '$$1 == name {sub(/\#.*/, ""); $$1 = ""; print}' $(2)
 
-$(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh)
+$(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.vlt)
 	@mkdir -p $(BUILD)/top
 	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
-	  $(RTL) $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv))
+	  $(wildcard dv/top/*.vlt) $(RTL) $(wildcard dv/top/*_pkg.sv) \
+	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv))
 
 top: $(addprefix top-,$(TOP_TESTS))
 
@@ -103,16 +104,17 @@ coverage: $(addprefix coverage-,$(COV_RUNS))
 	python3 dv/coverage.py --data $(COV_DATA) --waivers dv/coverage_waivers.txt \
 	  --output $(COV_DIR) --goal 90 $(COV_RUNS)
 
-$(COV_DIR)/unit/%/sim: $(RTL) $(wildcard rtl/*.svh dv/unit/*/*.sv dv/unit/*/files.f)
+$(COV_DIR)/unit/%/sim: $(RTL) $(wildcard rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.vlt dv/unit/*/files.f)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --Mdir $(@D) -o sim --top-module tb_$* \
-	  -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv) > $(@D)/build.log 2>&1 \
-	  || { tail -20 $(@D)/build.log; exit 1; }
+	  $(wildcard dv/unit/$*/*.vlt) -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv) \
+	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
-$(COV_DIR)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh)
+$(COV_DIR)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh dv/top/*.vlt)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(COV_VFLAGS) --Mdir $(@D) -o sim --top-module tb_top -Idv/top \
-	  $(RTL) $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
+	  $(wildcard dv/top/*.vlt) $(RTL) $(wildcard dv/top/*_pkg.sv) \
+	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv)) \
 	  > $(@D)/build.log 2>&1 || { tail -20 $(@D)/build.log; exit 1; }
 
 $(addprefix coverage-unit_,$(UNITS)): coverage-unit_%: $(COV_DIR)/unit/%/sim $(PYTHON)
