@@ -126,6 +126,9 @@ proc port_latency {} {
 # clocks are ideal, and here the whole path is timed once against T - U, where T is the period and
 # U the setup uncertainty. At the first pin past the boundary, A's part is the arrival and B's part
 # is T - U less the required time. U is taken once on each side and must not be subtracted again.
+# A's run timed the cell that drives the port against the set_load of the SDC, not against the
+# loads past the boundary, which here can make it several times slower. Its delay at the loads of
+# the netlist is therefore counted in B's part as well, the largest over its arcs.
 # A net is over when the worst arrival at one of its loads exceeds the input delay and the worst
 # part behind that load exceeds the output delay. The two worst figures may come from different
 # paths, so the check can flag a net whose every path is bounded, never the reverse.
@@ -184,6 +187,29 @@ proc pin_times {pin} {
   return [expr {$required < 1e29 ? [list $arrival $required] : {}}]
 }
 
+# Largest delay in ps of the cell that drives a net, over its arcs, both transitions and both
+# corners, or "?" when it has none.
+proc driver_delay {iterm} {
+  set inst [[$iterm getInst] getName]
+  set output [sta::find_pin "$inst/[[$iterm getMTerm] getName]"]
+  set delays {}
+  foreach input [[$iterm getInst] getITerms] {
+    if {![$input isInputSignal]} {
+      continue
+    }
+    set from [sta::find_pin "$inst/[[$input getMTerm] getName]"]
+    foreach edge [get_timing_edges -from $from -to $output] {
+      foreach key {delay_max_rise delay_max_fall} {
+        set value [get_property $edge $key]
+        if {[string is double -strict $value]} {
+          lappend delays $value
+        }
+      }
+    }
+  }
+  return [expr {[llength $delays] ? [tcl::mathfunc::max 0 {*}$delays] : "?"}]
+}
+
 proc check_boundaries {} {
   set budgets [read_budgets]
   if {"?" in [dict values $budgets]} {
@@ -204,20 +230,29 @@ proc check_boundaries {} {
     foreach iterm [$net getITerms] {
       if {[$iterm isOutputSignal]} {
         set driver [unit_of [$iterm getInst]]
+        set source $iterm
       } elseif {[$iterm isInputSignal]} {
         lappend loads $iterm
       }
     }
     set crossed {}
     set excess {all -1e30 units -1e30}
+    set delay ""
     foreach iterm $loads {
       set receiver [unit_of [$iterm getInst]]
       set pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
       if {$driver in [list "" $receiver] || [set times [pin_times $pin]] eq ""} {
         continue
       }
+      if {$delay eq ""} {
+        set delay [driver_delay $source]
+      }
+      if {$delay eq "?"} {
+        fail "no timing arc into the driver of boundary net [$net getName]"
+        break
+      }
       lassign $times arrival required
-      set beyond [expr {$period - $uncertainty - $required}]
+      set beyond [expr {$period - $uncertainty - $required + $delay}]
       set driving [expr {$receiver eq "top" ? -1e30 : $arrival}]
       set receiving [expr {$driver eq "top" ? -1e30 : $beyond}]
       if {"top" in [list $driver $receiver]} {
