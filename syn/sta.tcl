@@ -131,17 +131,27 @@ proc port_latency {} {
 # the netlist is therefore counted in B's part as well, the largest over its arcs.
 # A net is over when the worst arrival at one of its loads exceeds the input delay and the worst
 # part behind that load exceeds the output delay. The two worst figures may come from different
-# paths, so the check can flag a net whose every path is bounded, never the reverse.
+# paths, so the check can flag a net whose every path is bounded, but for the figures of this
+# netlist it never passes a net with a path that no unit run bounds.
 #
 # The unit is the instance name in front of the first "/" of a cell name, because every unit is a
 # kept module. The glue of plt_top forms the group "top", which has no budgets of its own and no
-# unit run, so where a path starts or ends in the glue (a chip port, its delay included) the part
-# in the unit alone must fit the unit's budget.
+# unit run. At a net from the glue into a unit the arrival alone must be within the input delay,
+# and at a net from a unit into the glue the part behind the load alone must be within the output
+# delay, a chip port delay included. A path from one unit through the glue into another must meet
+# both, which is more than it needs. A chip port that meets a unit without glue is timed by that
+# unit's run with the same delay and is only counted here. Where its net also reaches another
+# group, the port sees another drive or load than in the unit run, which is not checked.
 #
-# This covers setup to data pins at both corners, before placement, without wire delay and with
-# ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
-# them, the resets or the asynchronous inputs, and it checks the budgets, not the whole path,
-# whose slack is in the row.
+# This covers setup to data pins at both corners, with the figures of the synthesized netlist,
+# before placement, without wire delay and with ideal clocks. It holds for the layouts only while
+# the part that passed here stays within its budget there, and a unit layout holds that part only
+# to T - U less the delay of its own port. It does not cover hold, the skew between the trees of
+# two units, the wire between them, the input slew at the receiving unit (its run assumes the
+# driving cell of the SDC), the resets or the asynchronous inputs. Loads without a timed path, the
+# resets and pins behind a constant, are counted and not checked. The netlist is linked flat, so a
+# net that leaves a unit and comes back into the same unit looks internal and is not checked. The
+# check covers the budgets, not the whole path, whose slack is in the row.
 proc read_budgets {} {
   set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
   set budgets [dict create]
@@ -223,6 +233,9 @@ proc check_boundaries {} {
   set over 0
   set over_units 0
   set over_pins {}
+  set untimed [dict create]
+  set port_nets 0
+  set shared_ports {}
   array set worst {all -1e30 units -1e30}
   foreach net [[ord::get_db_block] getNets] {
     set driver ""
@@ -238,10 +251,17 @@ proc check_boundaries {} {
     set crossed {}
     set excess {all -1e30 units -1e30}
     set delay ""
+    set ports [lmap bterm [$net getBTerms] {$bterm getName}]
+    set groups [lsort -unique [lmap iterm $loads {unit_of [$iterm getInst]}]]
     foreach iterm $loads {
       set receiver [unit_of [$iterm getInst]]
       set pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
-      if {$driver in [list "" $receiver] || [set times [pin_times $pin]] eq ""} {
+      if {$driver in [list "" $receiver]} {
+        continue
+      }
+      set times [pin_times $pin]
+      if {$times eq ""} {
+        dict incr untimed "[[[$iterm getInst] getMaster] getName]/[[$iterm getMTerm] getName]"
         continue
       }
       if {$delay eq ""} {
@@ -280,6 +300,20 @@ proc check_boundaries {} {
       set most($pair,receiving) [expr {max($most($pair,receiving), $receiving)}]
       lappend crossed $pair
     }
+
+    # chip ports that meet a unit without glue, the clock aside
+    set reached $groups
+    if {$driver ne ""} {
+      set reached [lsort -unique [concat $reached [list $driver]]]
+    }
+    if {[llength $ports] > 0 && $driver ne "top" && $reached ni {{} top}
+        && !($driver eq "" && [sta::is_clock_src [sta::find_pin [lindex $ports 0]]])} {
+      if {[llength $reached] > 1} {
+        lappend shared_ports {*}$ports
+      } else {
+        incr port_nets
+      }
+    }
     if {[llength $crossed] > 0} {
       incr nets
       foreach pair [lsort -unique $crossed] {
@@ -297,6 +331,12 @@ proc check_boundaries {} {
     puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
       {*}$parts]"
   }
+  set untimed [lmap {name number} $untimed {expr {"$number on $name"}}]
+  puts "boundary loads without a timed path, not checked:\
+    [expr {[llength $untimed] ? [join $untimed {, }] : "none"}]"
+  puts "chip ports on a net of one unit, left to its run: $port_nets, on a net shared with another\
+    group, not checked: [expr {[llength $shared_ports] ? [join $shared_ports {, }] : "none"}]"
+
   # the 20 worst nets, each once
   set listed {}
   foreach item [lsort -real -decreasing -index 0 $over_pins] {
