@@ -155,9 +155,19 @@ proc port_latency {} {
 proc read_budgets {} {
   set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
   set budgets [dict create]
-  dict set budgets period [figure $sdc {^create_clock -name clk -period ([0-9.]+) } "the period"]
-  dict set budgets uncertainty [figure $sdc {^set_clock_uncertainty -setup ([0-9.]+) clk$} \
-    "the setup uncertainty of clk"]
+
+  # A unit run captures its outputs on clk_ports and its inputs on clk, so both clocks must have
+  # the same period and setup uncertainty for one T - U to stand for both runs.
+  foreach key {period uncertainty} name {period "setup uncertainty"} format {
+      {^create_clock -name %s -period ([0-9.]+)} {^set_clock_uncertainty -setup ([0-9.]+) %s$}} {
+    set values [lmap clock {clk clk_ports} {
+      figure $sdc [format $format $clock] "the $name of $clock"}]
+    if {"?" ni $values && [lindex $values 0] != [lindex $values 1]} {
+      fail "the $name of clk_ports, [lindex $values 1] ps, differs from [lindex $values 0] ps of clk"
+      set values ?
+    }
+    dict set budgets $key [lindex $values 0]
+  }
   foreach {key command} {input set_input_delay output set_output_delay} {
     set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
     set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
