@@ -129,10 +129,16 @@ proc port_latency {} {
 # A's run timed the cell that drives the port against the set_load of the SDC, not against the
 # loads past the boundary, which here can make it several times slower. Its delay at the loads of
 # the netlist is therefore counted in B's part as well, the largest over its arcs.
+# The rule covers a path through several units as well. Along the path the arrival grows and the
+# part behind shrinks, so every boundary that passes by its arrival comes before every boundary
+# that passes by the part behind. The unit between the two kinds, or the first or last unit where
+# one kind is missing, bounds the path, because its run timed its part against T - U less the
+# delays of its ports on the path.
 # A net is over when the worst arrival at one of its loads exceeds the input delay and the worst
 # part behind that load exceeds the output delay. The two worst figures may come from different
-# paths, so the check can flag a net whose every path is bounded, but for the figures of this
-# netlist it never passes a net with a path that no unit run bounds.
+# paths, so the check can flag a net whose every path is bounded. For the figures of this netlist,
+# and apart from the input slew named below, it never passes a net with a path that no unit run
+# bounds.
 #
 # The unit is the instance name in front of the first "/" of a cell name, because every unit is a
 # kept module. The glue of plt_top forms the group "top", which has no budgets of its own and no
