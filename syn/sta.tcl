@@ -126,25 +126,54 @@ proc port_latency {} {
 # clocks are ideal, and here the whole path is timed once against T - U, where T is the period and
 # U the setup uncertainty. At the first pin past the boundary, A's part is the arrival and B's part
 # is T - U less the required time. U is taken once on each side and must not be subtracted again.
+# A's run timed the cell that drives the port against the set_load of the SDC, not against the
+# loads past the boundary, which here can make it several times slower. Its delay at the loads of
+# the netlist is therefore counted in B's part as well, the largest over its arcs.
+# The rule covers a path through several units as well. Along the path the arrival grows and the
+# part behind shrinks, so every boundary that passes by its arrival comes before every boundary
+# that passes by the part behind. The unit between the two kinds, or the first or last unit where
+# one kind is missing, bounds the path, because its run timed its part against T - U less the
+# delays of its ports on the path.
 # A net is over when the worst arrival at one of its loads exceeds the input delay and the worst
 # part behind that load exceeds the output delay. The two worst figures may come from different
-# paths, so the check can flag a net whose every path is bounded, never the reverse.
+# paths, so the check can flag a net whose every path is bounded. For the figures of this netlist,
+# and apart from the input slew named below, it never passes a net with a path that no unit run
+# bounds.
 #
 # The unit is the instance name in front of the first "/" of a cell name, because every unit is a
 # kept module. The glue of plt_top forms the group "top", which has no budgets of its own and no
-# unit run, so where a path starts or ends in the glue (a chip port, its delay included) the part
-# in the unit alone must fit the unit's budget.
+# unit run. At a net from the glue into a unit the arrival alone must be within the input delay,
+# and at a net from a unit into the glue the part behind the load alone must be within the output
+# delay, a chip port delay included. A path from one unit through the glue into another must meet
+# both, which is more than it needs. A chip port that meets a unit without glue is timed by that
+# unit's run with the same delay and is only counted here. Where its net also reaches another
+# group, the port sees another drive or load than in the unit run, which is not checked.
 #
-# This covers setup to data pins at both corners, before placement, without wire delay and with
-# ideal clocks. It does not cover hold, the skew between the trees of two units, the wire between
-# them, the resets or the asynchronous inputs, and it checks the budgets, not the whole path,
-# whose slack is in the row.
+# This covers setup to data pins at both corners, with the figures of the synthesized netlist,
+# before placement, without wire delay and with ideal clocks. It holds for the layouts only while
+# the part that passed here stays within its budget there, and a unit layout holds that part only
+# to T - U less the delay of its own port. It does not cover hold, the skew between the trees of
+# two units, the wire between them, the input slew at the receiving unit (its run assumes the
+# driving cell of the SDC), the resets or the asynchronous inputs. Loads without a timed path, the
+# resets and pins behind a constant, are counted and not checked. The netlist is linked flat, so a
+# net that leaves a unit and comes back into the same unit looks internal and is not checked. The
+# check covers the budgets, not the whole path, whose slack is in the row.
 proc read_budgets {} {
   set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
   set budgets [dict create]
-  dict set budgets period [figure $sdc {^create_clock -name clk -period ([0-9.]+) } "the period"]
-  dict set budgets uncertainty [figure $sdc {^set_clock_uncertainty -setup ([0-9.]+) clk$} \
-    "the setup uncertainty of clk"]
+
+  # A unit run captures its outputs on clk_ports and its inputs on clk, so both clocks must have
+  # the same period and setup uncertainty for one T - U to stand for both runs.
+  foreach key {period uncertainty} name {period "setup uncertainty"} format {
+      {^create_clock -name %s -period ([0-9.]+)} {^set_clock_uncertainty -setup ([0-9.]+) %s$}} {
+    set values [lmap clock {clk clk_ports} {
+      figure $sdc [format $format $clock] "the $name of $clock"}]
+    if {"?" ni $values && [lindex $values 0] != [lindex $values 1]} {
+      fail "the $name of clk_ports, [lindex $values 1] ps, differs from [lindex $values 0] ps of clk"
+      set values ?
+    }
+    dict set budgets $key [lindex $values 0]
+  }
   foreach {key command} {input set_input_delay output set_output_delay} {
     set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
     set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
@@ -184,6 +213,29 @@ proc pin_times {pin} {
   return [expr {$required < 1e29 ? [list $arrival $required] : {}}]
 }
 
+# Largest delay in ps of the cell that drives a net, over its arcs, both transitions and both
+# corners, or "?" when it has none.
+proc driver_delay {iterm} {
+  set inst [[$iterm getInst] getName]
+  set output [sta::find_pin "$inst/[[$iterm getMTerm] getName]"]
+  set delays {}
+  foreach input [[$iterm getInst] getITerms] {
+    if {![$input isInputSignal]} {
+      continue
+    }
+    set from [sta::find_pin "$inst/[[$input getMTerm] getName]"]
+    foreach edge [get_timing_edges -from $from -to $output] {
+      foreach key {delay_max_rise delay_max_fall} {
+        set value [get_property $edge $key]
+        if {[string is double -strict $value]} {
+          lappend delays $value
+        }
+      }
+    }
+  }
+  return [expr {[llength $delays] ? [tcl::mathfunc::max 0 {*}$delays] : "?"}]
+}
+
 proc check_boundaries {} {
   set budgets [read_budgets]
   if {"?" in [dict values $budgets]} {
@@ -197,6 +249,9 @@ proc check_boundaries {} {
   set over 0
   set over_units 0
   set over_pins {}
+  set untimed [dict create]
+  set port_nets 0
+  set shared_ports {}
   array set worst {all -1e30 units -1e30}
   foreach net [[ord::get_db_block] getNets] {
     set driver ""
@@ -204,20 +259,36 @@ proc check_boundaries {} {
     foreach iterm [$net getITerms] {
       if {[$iterm isOutputSignal]} {
         set driver [unit_of [$iterm getInst]]
+        set source $iterm
       } elseif {[$iterm isInputSignal]} {
         lappend loads $iterm
       }
     }
     set crossed {}
     set excess {all -1e30 units -1e30}
+    set delay ""
+    set ports [lmap bterm [$net getBTerms] {$bterm getName}]
+    set groups [lsort -unique [lmap iterm $loads {unit_of [$iterm getInst]}]]
     foreach iterm $loads {
       set receiver [unit_of [$iterm getInst]]
       set pin "[[$iterm getInst] getName]/[[$iterm getMTerm] getName]"
-      if {$driver in [list "" $receiver] || [set times [pin_times $pin]] eq ""} {
+      if {$driver in [list "" $receiver]} {
         continue
       }
+      set times [pin_times $pin]
+      if {$times eq ""} {
+        dict incr untimed "[[[$iterm getInst] getMaster] getName]/[[$iterm getMTerm] getName]"
+        continue
+      }
+      if {$delay eq ""} {
+        set delay [driver_delay $source]
+      }
+      if {$delay eq "?"} {
+        fail "no timing arc into the driver of boundary net [$net getName]"
+        break
+      }
       lassign $times arrival required
-      set beyond [expr {$period - $uncertainty - $required}]
+      set beyond [expr {$period - $uncertainty - $required + $delay}]
       set driving [expr {$receiver eq "top" ? -1e30 : $arrival}]
       set receiving [expr {$driver eq "top" ? -1e30 : $beyond}]
       if {"top" in [list $driver $receiver]} {
@@ -245,6 +316,20 @@ proc check_boundaries {} {
       set most($pair,receiving) [expr {max($most($pair,receiving), $receiving)}]
       lappend crossed $pair
     }
+
+    # chip ports that meet a unit without glue, the clock aside
+    set reached $groups
+    if {$driver ne ""} {
+      set reached [lsort -unique [concat $reached [list $driver]]]
+    }
+    if {[llength $ports] > 0 && $driver ne "top" && $reached ni {{} top}
+        && !($driver eq "" && [sta::is_clock_src [sta::find_pin [lindex $ports 0]]])} {
+      if {[llength $reached] > 1} {
+        lappend shared_ports {*}$ports
+      } else {
+        incr port_nets
+      }
+    }
     if {[llength $crossed] > 0} {
       incr nets
       foreach pair [lsort -unique $crossed] {
@@ -262,6 +347,12 @@ proc check_boundaries {} {
     puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
       {*}$parts]"
   }
+  set untimed [lmap {name number} $untimed {expr {"$number on $name"}}]
+  puts "boundary loads without a timed path, not checked:\
+    [expr {[llength $untimed] ? [join $untimed {, }] : "none"}]"
+  puts "chip ports on a net of one unit, left to its run: $port_nets, on a net shared with another\
+    group, not checked: [expr {[llength $shared_ports] ? [join $shared_ports {, }] : "none"}]"
+
   # the 20 worst nets, each once
   set listed {}
   foreach item [lsort -real -decreasing -index 0 $over_pins] {
