@@ -11,6 +11,11 @@ package tb_top_pkg;
   localparam int ConfigSettle = 8;  // cycles a register write may take to reach the datapath
   localparam int FastOrDelayMax = 4;
   localparam int ThrottleMargin = 6;  // cycles either side of an interval boundary left open
+  localparam int IrqBits = 8;
+  localparam int IrqSetDelay = 2;  // from the cycle a source is seen to its IRQ_STATUS bit
+  localparam int ListWriteDelay = 4;  // from a transfer to the list write that decides its fate
+  localparam int AcceptRegisterLag = 4;  // an accept is registered within 4 cycles of its sample
+  localparam int EccFindCycles = 3200;  // the sweep reads every golden word within 8 us
 
   // SIGNED SIZES
   // Bin and cycle counts are signed, so the package sizes are copied as int to keep comparisons signed.
@@ -114,7 +119,38 @@ package tb_top_pkg;
     bit link_valid;
     bit link_ready;
     bit [WordW-1:0] link_data;
+    bit psel;
+    bit penable;
+    bit pwrite;
+    bit [ApbAddrW-1:0] paddr;
+    bit [ApbDataW-1:0] pwdata;
+    bit [3:0] pstrb;
+    bit [ApbDataW-1:0] prdata;
+    bit pready;
+    bit irq;
   } sample_t;
+
+  // Bit positions of IRQ_STATUS and IRQ_ENABLE
+  typedef enum int {
+    IrqEccDouble,
+    IrqCensusLog,
+    IrqCensusOverflow,
+    IrqSkipped,
+    IrqBusy,
+    IrqTmr,
+    IrqHitOverflow,
+    IrqInitDone
+  } irq_source_e;
+
+  // A source whose cycle the model knows only within bounds. It is seen in one cycle from low to
+  // high, or in none if it is not certain.
+  typedef struct {
+    irq_source_e source;
+    longint low;
+    longint high;  // -1 while no bound is known
+    bit certain;
+    longint cleared;  // latest cycle from which a W1C clear of its bit took effect
+  } irq_window_t;
 
   typedef enum int {
     AnswerNo,
@@ -440,6 +476,33 @@ package tb_top_pkg;
     header1_t held_window;  // youngest event with a known window
     bit held_window_known;
 
+    // interrupts
+    bit [IrqBits-1:0] irq_sure;  // IRQ_STATUS bits set for certain
+    bit [IrqBits-1:0] irq_maybe;  // bits that may be set
+    bit [IrqBits-1:0] irq_enable;  // IRQ_ENABLE in force
+    bit [IrqBits-1:0] irq_enable_next;
+    bit irq_enable_written;
+    bit [IrqBits-1:0] irq_clear;  // W1C bits of the access phase in this cycle
+    bit [IrqBits-1:0] irq_due[longint];  // bits set for certain, by cycle
+    irq_window_t irq_windows[$];
+    bit irq_must;  // irq_o expected in the next cycle
+    bit irq_may;
+    bit irq_reset_first;
+    bit census_ran;  // the census was enabled since the last reset
+    longint census_log_from;
+    bit busy_last;
+    longint host_setup = -1;
+    longint irq_cycles;
+    longint irq_open_cycles;
+    longint irq_rises;
+    longint irq_falls;
+    longint irq_exact_edges;
+    longint irq_exact_sources[IrqBits];
+    longint irq_bounded_sources[IrqBits];
+    longint irq_status_reads;
+    bit irq_last;
+    bit irq_exact_last = 1'b1;
+
     // busy
     bit bounds_dirty;
     int queue_low;
@@ -657,6 +720,7 @@ package tb_top_pkg;
       if (s.reset) begin
         if (!in_reset) do_reset();
         in_reset = 1'b1;
+        irq_reset(s);
         // Flops take their reset values only at the first clock edge in reset.
         if (now < 2) return;
         if (s.ready != 0) fail("ports", now, "hit_ready_o high in reset");
@@ -667,6 +731,7 @@ package tb_top_pkg;
         in_reset = 1'b0;
         reset_release = now;
         or_checked_from = now + 16;
+        irq_window(IrqInitDone, now + InitCycles, -1, 1'b1);
       end
 
       release_now();
@@ -679,11 +744,13 @@ package tb_top_pkg;
       link(s);
       busy(s);
       fast_or(s);
+      interrupts(s);
     endfunction
 
     // RESET
     function void do_reset();
       resets++;
+      irq_reset_first = 1'b1;
       foreach (pending[i]) cut_events++;
       foreach (counted[i]) counted[i] = 0;
       counted_must = 0;
@@ -881,6 +948,7 @@ package tb_top_pkg;
         base_high  = abs_bin;
         quarantine = (late_limit > DeliveryLimit) ? late_limit : DeliveryLimit;
         base_known = 1'b1;
+        irq_seen_by(IrqInitDone, now);
       end
 
       for (int r = 0; r < NumRegions; r++) begin
@@ -1034,6 +1102,9 @@ package tb_top_pkg;
         h.fate = FateOverflow;
         fate_count[FateOverflow]++;
         counted[FateOverflow]++;
+        if (alive == AnswerYes && !maybe_late && !h.maybe_masked)
+          irq_source(IrqHitOverflow, h.transfer_cycle + ListWriteDelay);
+        else irq_window(IrqHitOverflow, now, now, 1'b0);
         if (alive == AnswerYes && !maybe_late) b.trunc_certain = 1'b1;
         else b.trunc_possible = 1'b1;
         if (maybe_late) b.late_possible = 1'b1;
@@ -1045,7 +1116,10 @@ package tb_top_pkg;
       counted[FateCandidate]++;
       h.maybe_late = maybe_late;
       if (maybe_late) b.late_possible = 1'b1;
-      if (occupancy_high[h.region] >= BufferSize) b.trunc_possible = 1'b1;
+      if (occupancy_high[h.region] >= BufferSize) begin
+        b.trunc_possible = 1'b1;
+        irq_window(IrqHitOverflow, now, now, 1'b0);
+      end
       h.store_open = alive == AnswerYes && !h.maybe_masked && occupancy_high[h.region] < BufferSize;
       h.must = h.store_open && !maybe_late;
       if (h.must) begin
@@ -1167,6 +1241,10 @@ package tb_top_pkg;
       else e.queued = QueueUnknown;
       foreach (pending[i]) if (pending[i].queued != Queued) skip_high++;
       e.unknown_allowed = skip_high >= SkipRecords;
+      // Past 16 records an accept that finds the queue full may also be vetoed for want of room.
+      if (e.queued != Queued)
+        irq_window(IrqSkipped, now, now + AcceptRegisterLag,
+                   e.queued == Skipped && !e.unknown_allowed);
       if (now - config_cycle < ConfigSettle && !order_open)
         fail("stimulus", now,
              "an accept within a few cycles of a register write has no defined window");
@@ -1692,6 +1770,239 @@ package tb_top_pkg;
       if (excluded_only && !s.fast_or) or_excluded_cycles++;
     endfunction
 
+    // INTERRUPTS
+    // A source the model can only bound carries a window of cycles. While it may or may not have set
+    // its bit, irq_o may take either level.
+    function void irq_source(irq_source_e source, longint cycle, bit counted = 1'b1);
+      longint due = cycle + IrqSetDelay;
+      if (!irq_due.exists(due)) irq_due[due] = '0;
+      irq_due[due][source] = 1'b1;
+      if (counted) irq_exact_sources[source]++;
+    endfunction
+
+    function void irq_window(irq_source_e source, longint low, longint high, bit certain);
+      irq_window_t window;
+      window.source = source;
+      window.low = low;
+      window.high = high;
+      window.certain = certain;
+      window.cleared = low;
+      irq_windows.push_back(window);
+      irq_bounded_sources[source]++;
+    endfunction
+
+    // The source of an open window was seen in this cycle or before.
+    function void irq_seen_by(irq_source_e source, longint cycle);
+      foreach (irq_windows[i]) begin
+        if (irq_windows[i].source != source) continue;
+        if (cycle < irq_windows[i].low) begin
+          fail("irq", now, $sformatf(
+               "%s seen by cycle %0d, the model has it from cycle %0d",
+               source.name(),
+               cycle,
+               irq_windows[i].low
+               ));
+          irq_windows[i].low = cycle;
+        end
+        if (irq_windows[i].high < 0 || irq_windows[i].high > cycle) irq_windows[i].high = cycle;
+        irq_windows[i].certain = 1'b1;
+      end
+    endfunction
+
+    // The source of an open window was not seen up to this cycle. A window that a clear has cut
+    // keeps its bounds, because the source may have come before the clear.
+    function void irq_not_seen_by(irq_source_e source, longint cycle);
+      irq_window_t kept[$];
+      foreach (irq_windows[i]) begin
+        irq_window_t window = irq_windows[i];
+        if (window.source == source && window.low <= cycle &&
+            window.cleared <= window.low + IrqSetDelay) begin
+          window.low = cycle + 1;
+          if (window.high >= 0 && window.high < window.low) begin
+            if (window.certain)
+              fail("irq", now, $sformatf(
+                   "%s not seen by cycle %0d, the model has it by cycle %0d",
+                   source.name(),
+                   cycle,
+                   window.high
+                   ));
+            continue;
+          end
+        end
+        kept.push_back(window);
+      end
+      irq_windows = kept;
+    endfunction
+
+    // Reset clears the bits and the enables at once. In the first cycle of a reset irq_o may still
+    // show the level of the cycle before.
+    function void irq_reset(sample_t s);
+      if (now >= 2 && s.irq && !(irq_reset_first && irq_may))
+        fail("irq", now, "irq_o high in reset");
+      irq_reset_first = 1'b0;
+      irq_sure = '0;
+      irq_maybe = '0;
+      irq_enable = '0;
+      irq_enable_written = 1'b0;
+      irq_clear = '0;
+      irq_due.delete();
+      irq_windows.delete();
+      irq_must = 1'b0;
+      irq_may = 1'b0;
+      census_ran = 1'b0;
+      busy_last = 1'b0;
+      host_setup = -1;
+      irq_last = s.irq;
+      irq_exact_last = 1'b1;
+    endfunction
+
+    function void irq_check(bit irq);
+      irq_cycles++;
+      if (irq_must != irq_may) irq_open_cycles++;
+      if (irq && !irq_may)
+        fail("irq", now, $sformatf(
+             "irq_o high, but no enabled bit could be set in the cycle before (IRQ_STATUS %02x to %02x, IRQ_ENABLE %02x)",
+             irq_sure,
+             irq_maybe,
+             irq_enable
+             ));
+      if (!irq && irq_must)
+        fail("irq", now, $sformatf(
+             "irq_o low, but enabled bits were set in the cycle before (IRQ_STATUS %02x to %02x, IRQ_ENABLE %02x)",
+             irq_sure,
+             irq_maybe,
+             irq_enable
+             ));
+      if (irq != irq_last) begin
+        if (irq) irq_rises++;
+        else irq_falls++;
+        if (irq_must == irq_may && irq_exact_last) irq_exact_edges++;
+      end
+      irq_last = irq;
+      irq_exact_last = irq_must == irq_may;
+    endfunction
+
+    // Writes of IRQ_ENABLE, IRQ_STATUS and the census enable, and the reads that tell the model
+    // about sources it cannot time. Every read samples its register in the setup phase.
+    function void irq_host(sample_t s, output bit status_read,
+                           output bit [IrqBits-1:0] status_value);
+      plt_reg_pkg::ctrl_reg_t ctrl = s.pwdata;
+      plt_reg_pkg::status_reg_t status = s.prdata;
+      plt_reg_pkg::census_log_reg_t entry = s.prdata;
+      bit sampled = host_setup == now - 1;
+      status_read  = 1'b0;
+      status_value = '0;
+      if (s.psel && s.penable && s.pready) begin
+        if (s.pwrite && s.pstrb[0]) begin
+          case (s.paddr)
+            plt_reg_pkg::IrqEnableAddr: begin
+              irq_enable_next = s.pwdata[IrqBits-1:0];
+              irq_enable_written = 1'b1;
+            end
+            plt_reg_pkg::IrqStatusAddr: irq_clear = s.pwdata[IrqBits-1:0];
+            plt_reg_pkg::CtrlAddr:
+            if (ctrl.census_enable && !census_ran) begin
+              census_ran = 1'b1;
+              census_log_from = now + 1 + IrqSetDelay;
+              irq_window(IrqCensusOverflow, now + 1, -1, 1'b0);
+            end
+            default: ;
+          endcase
+        end else if (!s.pwrite && sampled) begin
+          case (s.paddr)
+            plt_reg_pkg::IrqStatusAddr: begin
+              status_read  = 1'b1;
+              status_value = s.prdata[IrqBits-1:0];
+            end
+            plt_reg_pkg::CensusLogAddr: if (entry.valid) irq_source(IrqCensusLog, now - 1, 1'b0);
+            plt_reg_pkg::StatusAddr: begin
+              if (status.init_done) irq_seen_by(IrqInitDone, now - 1);
+              else irq_not_seen_by(IrqInitDone, now - 1);
+              if (status.census_overflow) irq_seen_by(IrqCensusOverflow, now - 1);
+              else irq_not_seen_by(IrqCensusOverflow, now - 1);
+            end
+            default: ;
+          endcase
+        end
+      end
+      if (s.psel && !s.penable) host_setup = now;
+    endfunction
+
+    function void interrupts(sample_t s);
+      bit [IrqBits-1:0] sure_before = irq_sure;
+      bit [IrqBits-1:0] maybe_before = irq_maybe;
+      bit [IrqBits-1:0] clear_now = irq_clear;
+      bit [IrqBits-1:0] arrive_sure;
+      bit [IrqBits-1:0] arrive_maybe;
+      bit status_read;
+      bit [IrqBits-1:0] status_value;
+      irq_window_t kept[$];
+
+      irq_check(s.irq);
+
+      // enables and clears of the access phase in the last cycle
+      if (irq_enable_written) irq_enable = irq_enable_next;
+      irq_enable_written = 1'b0;
+      irq_clear = '0;
+      irq_host(s, status_read, status_value);
+
+      if (s.busy && !busy_last) irq_source(IrqBusy, now);
+      busy_last   = s.busy;
+
+      // bits set in this cycle
+      arrive_sure = irq_due.exists(now) ? irq_due[now] : '0;
+      irq_due.delete(now);
+      arrive_maybe = arrive_sure;
+      if (census_ran && now >= census_log_from) arrive_maybe[IrqCensusLog] = 1'b1;
+      foreach (irq_windows[i]) begin
+        irq_window_t window = irq_windows[i];
+        if (clear_now[window.source] && window.low + IrqSetDelay < now) window.cleared = now;
+        if (now >= window.low + IrqSetDelay && (window.high < 0 || now <= window.high + IrqSetDelay))
+          arrive_maybe[window.source] = 1'b1;
+        if (window.high >= 0 && now >= window.high + IrqSetDelay) begin
+          if (window.certain && window.low + IrqSetDelay >= window.cleared)
+            arrive_sure[window.source] = 1'b1;
+        end else begin
+          kept.push_back(window);
+        end
+      end
+      irq_windows = kept;
+      arrive_maybe |= arrive_sure;
+      irq_sure  = (irq_sure & ~clear_now) | arrive_sure;
+      irq_maybe = (irq_maybe & ~clear_now) | arrive_maybe;
+
+      // An IRQ_STATUS read shows the bits of its setup phase, the cycle before, and no clear can
+      // fall between the two.
+      if (status_read) begin
+        irq_status_reads++;
+        if ((status_value & ~maybe_before) != 0)
+          fail("irq", now, $sformatf(
+               "IRQ_STATUS reads %02x in cycle %0d, but bits %02x cannot be set then",
+               status_value,
+               now - 1,
+               status_value & ~maybe_before
+               ));
+        if ((~status_value & sure_before) != 0)
+          fail("irq", now, $sformatf(
+               "IRQ_STATUS reads %02x in cycle %0d, but bits %02x are set then",
+               status_value,
+               now - 1,
+               ~status_value & sure_before
+               ));
+        irq_sure |= status_value;
+        irq_maybe |= status_value;
+        for (int b = 0; b < IrqBits; b++)
+        if (!status_value[b]) begin
+          irq_sure[b]  = arrive_sure[b];
+          irq_maybe[b] = arrive_maybe[b];
+          irq_not_seen_by(irq_source_e'(b), now - 1 - IrqSetDelay);
+        end
+      end
+
+      irq_must = |(irq_sure & irq_enable);
+      irq_may  = |(irq_maybe & irq_enable);
+    endfunction
+
     // SETTINGS CHANGED IN FLIGHT
     // A test that places accepts in the free band around a sync or a trigger write sets order_open and
     // judges the order of those accepts itself.
@@ -1749,6 +2060,28 @@ package tb_top_pkg;
           "  in-window hits %0d, in frames %0d (%.4f%%), missing in truncated bins %0d, late bins %0d, skipped %0d",
           in_window, in_window_present, 100.0 * fraction, missing_truncated, missing_late,
           missing_skipped);
+      $display(
+          "  irq: %0d cycles checked, %0d with the level open; irq_o rose %0d and fell %0d times, %0d edges in an exact cycle; %0d IRQ_STATUS reads",
+          irq_cycles, irq_open_cycles, irq_rises, irq_falls, irq_exact_edges, irq_status_reads);
+      $display("  irq sources: %s", irq_source_summary());
+    endfunction
+
+    function string irq_source_summary();
+      string line = "";
+      for (int b = 0; b < IrqBits; b++) begin
+        irq_source_e source = irq_source_e'(b);
+        if (irq_exact_sources[b] == 0 && irq_bounded_sources[b] == 0) continue;
+        line = {
+          line,
+          $sformatf(
+              " %s %0d exact %0d bounded",
+              source.name(),
+              irq_exact_sources[b],
+              irq_bounded_sources[b]
+          )
+        };
+      end
+      return line == "" ? " none" : line;
     endfunction
 
     function real target_fraction();
