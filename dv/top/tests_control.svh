@@ -855,7 +855,11 @@
       u_matrix.allow_rewrite(col, rewritten);
       read_counters(baseline);
       ram_flip(region, addr, (MaskCodeW'(1) << first) | (MaskCodeW'(1) << second));
+      model.irq_window(IrqEccDouble, model.now + 1, model.now + 1 + EccFindCycles, 1'b1);
       wait_counter(CntEccUncorrectable, baseline[CntEccUncorrectable], 1, 8000);
+      // The counter shows the error found, so the source of ecc_double lies before this read.
+      read_counter(CntEccUncorrectable, value);
+      if (value != baseline[CntEccUncorrectable]) model.irq_seen_by(IrqEccDouble, model.now);
       for (int i = 0; i < 32; i++) model.set_golden(col, 32 * (addr % 8) + i, 1'b1);
       apb_read(EccDoubleAddr, location);
       if (location.region != 3'(region) || location.word != 8'(addr) || location.reserved != 0)
@@ -930,8 +934,10 @@
   endfunction
 
   // Flips the given bits of each copy just after the next clock edge. The copy flops are forced and
-  // released at once, so they keep the flipped value until the edge after reloads them.
-  task automatic upset_config(logic [2:0][CfgW-1:0] pattern);
+  // released at once, so they keep the flipped value until the edge after reloads them. The copies
+  // then disagree in the cycle after that edge, which is the tmr source the model times, unless the
+  // caller leaves open whether the upset is counted.
+  task automatic upset_config(logic [2:0][CfgW-1:0] pattern, bit counted = 1'b1);
 `ifdef PLT_GATE
     $fatal(1, "upset_config forces RTL flops, the netlist test has its own upset");
 `else
@@ -946,14 +952,18 @@
     release u_dut.u_ctl.u_cfg_tmr.copy0_q;
     release u_dut.u_ctl.u_cfg_tmr.copy1_q;
     release u_dut.u_ctl.u_cfg_tmr.copy2_q;
+    if (pattern[0] != pattern[1] || pattern[1] != pattern[2]) begin
+      if (counted) model.irq_source(IrqTmr, model.now + 1);
+      else model.irq_window(IrqTmr, model.now + 1, model.now + 1, 1'b0);
+    end
     @(negedge clk);
 `endif
   endtask
 
-  task automatic upset_copy(int copy, cfg_t bits);
+  task automatic upset_copy(int copy, cfg_t bits, bit counted = 1'b1);
     logic [2:0][CfgW-1:0] pattern = '0;
     pattern[copy] = bits;
-    upset_config(pattern);
+    upset_config(pattern, counted);
   endtask
 
   task automatic test_counters_tmr();
@@ -1026,7 +1036,7 @@
             host(1'b1, TriggerAddr, trigger, 4'b0001, unused);
             begin
               repeat (1 + offset) @(negedge clk);
-              upset_copy(copy, field_bits(same ? 1 : 3));
+              upset_copy(copy, field_bits(same ? 1 : 3), !(same && offset == 0));
             end
           join
           cycles(4);
