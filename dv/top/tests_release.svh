@@ -89,6 +89,12 @@
     trailer.skipped = 1'b1;
     layout_expect("trailer skipped bit", trailer, 32'h2);
     layout_expect("link marker", LinkMarker, 32'h5A5A_A5A5);
+    if (WriteDelay != ListWriteDelay)
+      fail("layout", 0, $sformatf(
+           "the list write follows the transfer by %0d cycles, the specification gives %0d",
+           WriteDelay,
+           ListWriteDelay
+           ));
     layout_expect("pad word", PadWord, 32'h0);
 
     // register fields
