@@ -14,7 +14,9 @@ package tb_top_pkg;
   localparam int IrqBits = 8;
   localparam int IrqSetDelay = 2;  // from the cycle a source is seen to its IRQ_STATUS bit
   localparam int ListWriteDelay = 4;  // from a transfer to the list write that decides its fate
-  localparam int AcceptRegisterLag = 4;  // an accept is registered within 4 cycles of its sample
+  // A write whose access phase is 5 cycles after an accept's sample must not reach the accept, and
+  // it is in force one cycle later, so the accept is registered at most 5 cycles after its sample.
+  localparam int AcceptRegisterLag = 5;
   localparam int EccFindCycles = 3200;  // the sweep reads every golden word within 8 us
 
   // SIGNED SIZES
