@@ -8,6 +8,7 @@
       "counters_tmr": test_counters_tmr();
       "census_skew": test_census_skew();
       "census_top": test_census_top(length);
+      "irq_sources": test_irq_sources();
       default: found = 1'b0;
     endcase
   endtask
@@ -1124,6 +1125,89 @@
     drain();
   endtask
 
+
+  // INTERRUPT SOURCES ONE BY ONE
+  // Each source drives irq_o with only its own enable set, so the model times irq_o from that source
+  // alone. IRQ_STATUS and STATUS are polled while a bounded source may fire, which narrows its window.
+  task automatic irq_enable_write(logic [7:0] enable);
+    chip_config.irq_enable = enable;
+    config_write(IrqEnableAddr);
+  endtask
+
+  function automatic void irq_accepts(int count);
+    longint at = current() + 10;
+    for (int i = 0; i < count; i++) plan_accept(at + 6 * i);
+  endfunction
+
+  task automatic test_irq_sources();
+    tb_config_t setup = base_config();
+    logic [ApbDataW-1:0] value;
+    logic [ApbDataW-1:0] unused;
+    status_reg_t status;
+    longint start;
+    u_serdes.set_ready(100, 4);
+    setup.irq_enable = 8'h00;
+    program_config(setup);
+    wait_live();
+    apb_write(IrqStatusAddr, 32'h0000_00FF);
+
+    // SKIPPED ACCEPTS
+    // Twenty accepts 6 cycles apart take the 16 queue entries, and the last four are skipped.
+    irq_enable_write(8'h08);
+    start = current();
+    irq_accepts(20);
+    while (current() < start + 6 * 20 + 40) apb_read(IrqStatusAddr, value);
+    if (value[7:0] != 8'h18)
+      fail("stimulus", model.now, $sformatf(
+           "IRQ_STATUS %02x after 20 accepts, skipped and busy expected", value));
+    apb_write(IrqStatusAddr, 32'h0000_0008);
+    cycles(4);
+
+    // BUSY
+    // The busy bit was set when busy_o rose, so its enable raises irq_o. Its clear drops irq_o while
+    // busy_o stays high, and the next rise of busy_o sets it again.
+    irq_enable_write(8'h10);
+    cycles(4);
+    apb_write(IrqStatusAddr, 32'h0000_0010);
+    cycles(4);
+    if (!busy) fail("stimulus", model.now, "busy_o fell before the busy bit was cleared");
+    while (busy) @(negedge clk);
+    cycles(50);
+    start = current();
+    irq_accepts(14);
+    while (!busy && current() < start + 2000) @(negedge clk);
+    if (!busy) fail("stimulus", model.now, "busy_o did not rise with 14 accepts queued");
+
+    // ENABLE WRITES
+    // A write without the strobe of byte 0 leaves the enables alone.
+    cycles(20);
+    irq_enable_write(8'h00);
+    cycles(6);
+    irq_enable_write(8'h10);
+    cycles(6);
+    host(1'b1, IrqEnableAddr, 32'h0, 4'b1110, unused);
+    cycles(6);
+    apb_write(IrqStatusAddr, 32'h0000_0010);
+    drain();
+
+    // END OF THE MASK INITIALIZATION
+    // init_done is enabled in the first access after a reset, and STATUS is polled until it shows
+    // the end of the initialization.
+    reset_chip(10);
+    apb_write(IrqEnableAddr, 32'h0000_0080);
+    do apb_read(StatusAddr, status); while (!status.init_done);
+    cycles(8);
+    apb_read(IrqStatusAddr, value);
+    if (value[7:0] != 8'h80)
+      fail("stimulus", model.now, $sformatf("IRQ_STATUS %02x after the initialization", value));
+    program_config(setup);
+    wait_live();
+    drain();
+    $display("  irq sources: %0d edges of irq_o timed exactly", model.irq_exact_edges);
+    if (model.irq_exact_edges < 8)
+      fail("test", model.now, $sformatf(
+           "only %0d edges of irq_o timed exactly, 8 expected", model.irq_exact_edges));
+  endtask
 
   // CENSUS
   // The testbench keeps every transfer of the watched columns and every accept, so that it can
