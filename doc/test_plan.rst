@@ -102,6 +102,44 @@ The testbench also checks at the ports:
 - After the drain at the end of each test, the counters of stored, overflow, late and masked hits, accepts,
   frames and skipped accepts agree with the model.
 
+The model also keeps ``IRQ_STATUS`` and ``IRQ_ENABLE`` and checks ``irq_o`` in every cycle. It takes the
+host accesses from the APB port. A write of ``IRQ_ENABLE`` is in force, and a W1C write has cleared its
+bits, from the cycle after the access phase. A source seen in cycle t sets its bit in cycle t + 2, and
+``irq_o`` in cycle t must be the OR of the enabled bits of cycle t - 1. In reset ``irq_o`` must be low,
+except in the first cycle of a reset, which may still show the level before it.
+
+Where the ports do not show the cycle of a source, the model keeps a window of cycles for it, and
+``irq_o`` may take either level while that window can still set an enabled bit. Every ``IRQ_STATUS`` read
+must agree with the model in its setup phase, and a bit it shows clear narrows the windows of that bit.
+
+=====================  ================================================================  =======
+Source                 Cycle the model takes                                             Check
+=====================  ================================================================  =======
+``busy``               the first cycle with ``busy_o`` high                              exact
+``tmr``                the cycle after the edge at which the testbench upsets a copy,    exact
+                       open for an upset of the written field in the cycle of the write
+``hit_overflow``       the list-write cycle, 4 cycles after the transfer, of a hit the   exact
+                       model drops for a full buffer. A hit that may or may not find
+                       its buffer full leaves the bit open from that cycle on.
+``skipped``            0 to 5 cycles after the accept is sampled on ``accept_i``, or     bounded
+                       after the first cycle of ``accept_o`` in master mode
+``init_done``          from 256 cycles after reset release to the cycle the ports open,  bounded
+                       narrowed by ``STATUS`` reads
+``ecc_double``         within 3,200 cycles (8 us) of the planted double-bit error, and   bounded
+                       before the read that shows ``CNT_ECC_UNCORRECTABLE`` risen
+``census_overflow``    from the first census enable until a ``STATUS`` read shows the    bounded
+                       flag
+``census_log``         any cycle from the first census enable until reset, and for       bounded
+                       certain in the setup phase of a ``CENSUS_LOG`` read that returns
+                       an entry
+=====================  ================================================================  =======
+
+The skip decision is bounded because the specification places the registration of an accept only
+through the writes that may fall on either side of it. A write whose access phase comes 5 cycles after the
+sample must not reach the accept and is in force one cycle later, so the accept is registered at most 5
+cycles after its sample. The census masks and logs pixels at times the ports do not show, so while
+the census has run since the last reset, ``census_log`` is never required clear.
+
 The model follows the hot-column throttle once the test has found one interval boundary. It counts the
 rising edges of every column line per interval and removes a column for the next interval when the count
 exceeds the programmed limit. Edges within 6 cycles of a boundary may belong to either interval, so a
@@ -313,6 +351,12 @@ Test                     Stimulus                                               
                          words, one word six times or twelve random words, the
                          sweep on and off in turn, three hot pixels of the column
                          and accepts
+``irq_sources``          one interrupt enabled at a time: skipped accepts with       interrupt timing
+                         IRQ_STATUS polled, the busy bit enabled, cleared while
+                         ``busy_o`` stays high and set by its next rise, enable
+                         writes with and without the byte-0 strobe, and init_done
+                         enabled in the first access after a reset with STATUS
+                         polled
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
