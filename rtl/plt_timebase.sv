@@ -10,6 +10,7 @@ module plt_timebase
     input  logic                       init_done_i,
     input  logic      [LateLimitW-1:0] late_limit_i,
     output timebase_t                  tb_o,
+    output timebase_t                  tb_next_o,
     output logic      [      BinW-1:0] bin_gray_o
 );
 
@@ -108,6 +109,18 @@ module plt_timebase
     end
   end
 
+  // NEXT TIME BASE
+  // The units with the widest fan-out of the time base load their own copies from this value at
+  // the same edge as tb_o, so their paths start at a local flop rather than at a port.
+  assign tb_next_o = '{
+          tick: tick_d,
+          word_tick: word_tick_d,
+          sync: sync_edge,
+          bin: bin_d,
+          live_any: live_any_d,
+          live_max: live_max_d
+      };
+
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -118,17 +131,12 @@ module plt_timebase
       tb_o         <= '0;
       bin_gray_o   <= '0;
     end else begin
-      phase_q        <= phase_d;
-      word_count_q   <= word_count_d;
-      since_q        <= since_d;
-      quarantine_q   <= quarantine_d;
-      tb_o.tick      <= tick_d;
-      tb_o.word_tick <= word_tick_d;
-      tb_o.sync      <= sync_edge;
-      tb_o.bin       <= bin_d;
-      tb_o.live_any  <= live_any_d;
-      tb_o.live_max  <= live_max_d;
-      bin_gray_o     <= gray_encode(bin_d);
+      phase_q      <= phase_d;
+      word_count_q <= word_count_d;
+      since_q      <= since_d;
+      quarantine_q <= quarantine_d;
+      tb_o         <= tb_next_o;
+      bin_gray_o   <= gray_encode(bin_d);
     end
   end
 
@@ -165,6 +173,7 @@ module plt_timebase
   `PLT_ASSERT(live_hold,
               !tb_o.tick && !tb_o.sync && $past(init_done_i)
               |-> $stable(tb_o.live_any) && $stable(tb_o.live_max))
+  `PLT_ASSERT(tb_next_taken, tb_o == $past(tb_next_o))
   `PLT_ASSERT_KNOWN(tb_known, tb_o)
   // verilog_format: on
 

@@ -57,6 +57,7 @@ module plt_top
   logic rst_n;
   cfg_t cfg;
   timebase_t tb;
+  timebase_t tb_next;
   logic init_done;
 
   mask_lookup_t [NumRegions-1:0] lookup;
@@ -135,6 +136,7 @@ module plt_top
       .init_done_i (init_done),
       .late_limit_i(cfg.late_limit),
       .tb_o        (tb),
+      .tb_next_o   (tb_next),
       .bin_gray_o  (bin_gray_o)
   );
 
