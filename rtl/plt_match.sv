@@ -9,7 +9,7 @@ module plt_match
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
-    input  timebase_t                       tb_i,
+    input  timebase_t                       tb_next_i,
     input  cfg_t                            cfg_i,
     input  logic          [            7:0] chip_id_i,
     input  accept_t                         accept_i,
@@ -59,6 +59,9 @@ module plt_match
   function automatic age_t age_increment(age_t age);
     return (age == '1) ? age : age + 1'b1;
   endfunction
+
+  // TIME BASE
+  timebase_t tb_q;
 
   // TRIGGER QUEUE
   queued_accept_t accept_q;
@@ -135,6 +138,17 @@ module plt_match
 
   logic unused_inputs;
 
+  // TIME BASE
+  // The unit keeps its own copy of the time base, loaded at the same edge as the timebase unit's
+  // output, so the wide fan-out of tick and bin starts at local flops rather than at the port.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_q <= '0;
+    end else begin
+      tb_q <= tb_next_i;
+    end
+  end
+
   // TRIGGER QUEUE
   plt_match_queue #(
       .QueueDepth(QueueDepth),
@@ -142,7 +156,7 @@ module plt_match
   ) u_queue (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .tb_i            (tb_i),
+      .tb_i            (tb_q),
       .accept_i        (accept_i),
       .accept_vetoed_i (accept_vetoed_i),
       .accept_o        (accept_q),
@@ -181,13 +195,13 @@ module plt_match
     hit_count_d = hit_count_q;
 
     for (int i = 0; i < QueueDepth; i++) begin
-      if (tb_i.tick) begin
+      if (tb_q.tick) begin
         age_d[i] = age_increment(age_q[i]);
       end
       if (valid_q[i] && (age_q[i] > AgeW'(info_q[i].late_limit))) begin
         closed_d[i] = 1'b1;
       end
-      if (tb_i.tick && |expire_late_i) begin
+      if (tb_q.tick && |expire_late_i) begin
         late_d[i] = late_d[i] | expiring_q[i];
       end
       if (sync_entries[i]) begin
@@ -208,7 +222,7 @@ module plt_match
     if (alloc_entry) begin
       closed_d[tail_q] = 1'b0;
       fetched_d[tail_q] = 1'b0;
-      age_d[tail_q] = AgeW'(accept_q.age) + AgeW'(tb_i.tick);
+      age_d[tail_q] = AgeW'(accept_q.age) + AgeW'(tb_q.tick);
       lost_d[tail_q] = accept_q.lost;
       truncated_d[tail_q] = '0;
       late_d[tail_q] = '0;
@@ -354,7 +368,7 @@ module plt_match
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .active_i        (fetch_active),
-      .tick_i          (tb_i.tick),
+      .tick_i          (tb_q.tick),
       .claim_i         (claim_q),
       .end_bin_i       (info_q[fetch_q].end_bin),
       .window_i        (info_q[fetch_q].window),
@@ -483,7 +497,7 @@ module plt_match
   assign seal_data_o = seal_data_q;
   assign frame_o = (frame_pending_q != '0);
 
-  assign unused_inputs = ^{tb_i.word_tick, cfg_i, accept_q.late_limit, accept_q.covered,
+  assign unused_inputs = ^{tb_q.word_tick, cfg_i, accept_q.late_limit, accept_q.covered,
                           body_header.chip_id, body_header.zero};
 
   // ASSERTIONS

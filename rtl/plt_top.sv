@@ -209,7 +209,7 @@ module plt_top
   plt_match u_match (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .tb_i            (tb),
+      .tb_next_i       (tb_next),
       .cfg_i           (cfg),
       .chip_id_i       (chip_id_i),
       .accept_i        (accept),
