@@ -71,7 +71,8 @@ module tb_match;
   // DUT PORTS
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  timebase_t tb;
+  timebase_t tb;  // as the design sees it
+  timebase_t tb_ahead;  // on tb_next_i, one cycle ahead of tb
   cfg_t cfg;
   logic [7:0] chip_id;
   accept_t accept;
@@ -102,7 +103,7 @@ module tb_match;
   plt_match u_dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .tb_i            (tb),
+      .tb_next_i       (tb_ahead),
       .cfg_i           (cfg),
       .chip_id_i       (chip_id),
       .accept_i        (accept),
@@ -159,9 +160,18 @@ module tb_match;
   bit body_stall = 1'b0;
 
   // TIME BASE MODEL
+  // The design loads its time base from the next value, so the generator runs one cycle ahead
+  // and the model takes each value in the cycle that the design sees it.
+  typedef struct {
+    timebase_t tb;
+    int phase;
+    int since;
+    int quarantine;
+  } timebase_state_t;
+
   int cycle = 0;
   int abs_bin = 0;  // ticks since reset
-  int bin_phase = 0;
+  timebase_state_t timebase_ahead;
   int since = 0;
   int quarantine = 50;
   int epoch_start[$];  // abs bin of each sync, the first being reset
@@ -170,6 +180,7 @@ module tb_match;
   int last_sync_cycle = -100;
   bit sync_request = 1'b0;
   bit sync_after_accept = 1'b0;
+  bit accept_with_sync = 1'b0;  // hold the accept for the cycle of the requested sync
 
   // STIMULUS MAILBOX
   bit accept_request = 1'b0;
@@ -333,6 +344,34 @@ module tb_match;
       bits[k] = 1'b1;
     end
     return bits;
+  endfunction
+
+  function automatic timebase_state_t advance_timebase(timebase_state_t state, bit sync,
+                                                       int late_limit, int at_cycle);
+    timebase_state_t next = state;
+    next.tb.tick = 1'b0;
+    next.tb.sync = 1'b0;
+    next.tb.word_tick = (at_cycle % WordCycles) == 0;
+    if (sync) begin
+      next.tb.sync = 1'b1;
+      next.tb.bin = '0;
+      next.phase = 0;
+      next.since = 0;
+      next.quarantine = late_limit;
+    end else begin
+      next.phase = (state.phase + 1) % BinCycles;
+      if (next.phase == 0) begin
+        next.tb.tick = 1'b1;
+        next.tb.bin  = state.tb.bin + 1'b1;
+        if (next.since < 255) begin
+          next.since++;
+        end
+      end
+    end
+    next.tb.live_any = next.since >= next.quarantine;
+    next.tb.live_max = (next.since < next.quarantine) ? '0
+        : ((next.since - next.quarantine > 127) ? 8'd127 : BinW'(next.since - next.quarantine));
+    return next;
   endfunction
 
   // WALK REQUESTS
@@ -942,6 +981,7 @@ module tb_match;
 
   always @(negedge clk) begin
     tb = tb_next;
+    tb_ahead = timebase_ahead.tb;
     expire_late = expire_late_next;
     walk_req_ready = walk_req_ready_next;
     walk_valid = walk_valid_next;
@@ -1093,45 +1133,29 @@ module tb_match;
   endtask
 
   task automatic drive();
-    timebase_t next = tb;
+    timebase_t next;
 
-    // Time base
+    // Time base of the coming cycle, generated one cycle ago
     abs_history[3] = abs_history[2];
     abs_history[2] = abs_history[1];
     abs_history[1] = abs_history[0];
-    next.tick = 1'b0;
-    next.sync = 1'b0;
-    next.word_tick = (cycle % WordCycles) == 0;
-    if (sync_request) begin
-      sync_request = 1'b0;
+    next = timebase_ahead.tb;
+    since = timebase_ahead.since;
+    quarantine = timebase_ahead.quarantine;
+    if (next.sync) begin
       last_sync_cycle = cycle + 1;
-      next.sync = 1'b1;
-      next.bin = '0;
-      bin_phase = 0;
-      since = 0;
-      quarantine = int'(cfg.late_limit);
       epoch_start.push_back(abs_bin);
       epoch_quarantine.push_back(quarantine);
-    end else begin
-      bin_phase = (bin_phase + 1) % BinCycles;
-      if (bin_phase == 0) begin
-        next.tick = 1'b1;
-        next.bin  = tb.bin + 1'b1;
-        abs_bin++;
-        if (!world.exists(abs_bin)) begin
-          world[abs_bin] = make_bin();
-        end
-        if (world.exists(abs_bin - 600)) begin
-          world.delete(abs_bin - 600);
-        end
-        if (since < 255) begin
-          since++;
-        end
+    end else if (next.tick) begin
+      abs_bin++;
+      if (!world.exists(abs_bin)) begin
+        world[abs_bin] = make_bin();
+      end
+      if (world.exists(abs_bin - 600)) begin
+        world.delete(abs_bin - 600);
       end
     end
     abs_history[0] = abs_bin;
-    next.live_any = since >= quarantine;
-    next.live_max = (since < quarantine) ? '0 : ((since - quarantine > 127) ? 8'd127 : BinW'(since - quarantine));
     tb_next = next;
 
     // Late bits reported with the tick
@@ -1169,7 +1193,8 @@ module tb_match;
 
     // Accepts
     accept_next = '0;
-    if (accept_request && !skip_pop_uncertain() && !drain_uncertain()) begin
+    if (accept_request && !skip_pop_uncertain() && !drain_uncertain()
+        && (!accept_with_sync || next.sync)) begin
       accept_request = 1'b0;
       cfg_window_next = WindowW'(accept_window);
       cfg_late_limit_next = LateLimitW'(accept_late_limit);
@@ -1185,6 +1210,14 @@ module tb_match;
         sync_request = 1'b1;
       end
     end
+    if (next.sync) begin
+      accept_with_sync = 1'b0;
+    end
+
+    // Time base of the cycle after, with the late limit of the coming cycle for a sync
+    timebase_ahead =
+        advance_timebase(timebase_ahead, sync_request, int'(cfg_late_limit_next), cycle + 1);
+    sync_request = 1'b0;
   endtask
 
   // STIMULUS
@@ -1220,6 +1253,7 @@ module tb_match;
     accept_window = WindowMax;
     accept_late_limit = 25;
     accept_delay = 0;
+    accept_with_sync = same_cycle;
     accept_request = 1'b1;
     if (same_cycle) begin
       sync_request = 1'b1;
@@ -1290,6 +1324,7 @@ module tb_match;
     cfg = CfgReset;
     chip_id = 8'hA7;
     tb_next = '0;
+    tb_ahead = '0;
     expire_late_next = '0;
     walk_req_ready_next = '0;
     walk_valid_next = '0;
@@ -1300,6 +1335,7 @@ module tb_match;
     cfg_window_next = cfg.window;
     cfg_late_limit_next = cfg.late_limit;
     quarantine = int'(cfg.late_limit);
+    timebase_ahead = '{tb: '0, phase: 0, since: 0, quarantine: quarantine};
     epoch_start.push_back(0);
     epoch_quarantine.push_back(quarantine);
     world[0] = make_bin();
@@ -1314,6 +1350,10 @@ module tb_match;
       end
     end
     repeat (5) @(negedge clk);
+
+    // The design takes this value at the first edge out of reset
+    timebase_ahead = advance_timebase(timebase_ahead, 1'b0, int'(cfg.late_limit), cycle);
+    tb_ahead = timebase_ahead.tb;
     rst_n = 1'b1;
     repeat (2) @(posedge clk);
 
