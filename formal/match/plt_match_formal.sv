@@ -7,7 +7,7 @@ module plt_match_formal
 ) (
     input logic                        clk_i,
     input logic                        rst_ni,
-    input timebase_t                   tb_i,
+    input timebase_t                   tb_next_i,
     input cfg_t                        cfg_i,
     input accept_t                     accept_i,
     input logic                        accept_vetoed_i,
@@ -23,6 +23,7 @@ module plt_match_formal
   localparam int unsigned AcceptGapCycles = 2;
   localparam int unsigned GapW = 4;
 
+  timebase_t tb;  // as the unit sees it
   logic queue_high;
   logic [QueueLevelW-1:0] queue_level;
   logic accept_room;
@@ -44,7 +45,7 @@ module plt_match_formal
   ) u_match (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .tb_i            (tb_i),
+      .tb_next_i       (tb_next_i),
       .cfg_i           (cfg_i),
       .chip_id_i       (8'h5C),
       .accept_i        (accept_i),
@@ -71,6 +72,17 @@ module plt_match_formal
       .frame_o         (frame)
   );
 
+  // TIME BASE
+  // The unit registers its time base from tb_next_i, and every rule and reference below uses the
+  // same registered copy.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb <= '0;
+    end else begin
+      tb <= tb_next_i;
+    end
+  end
+
   // BODY WORDS
   logic body_done;
   logic reserve_done;
@@ -95,7 +107,7 @@ module plt_match_formal
   logic [EventW-1:0] accept_number;
   logic [  BinW-1:0] accept_end_bin;
 
-  assign accept_number  = tb_i.sync ? '0 : number_q;
+  assign accept_number  = tb.sync ? '0 : number_q;
   assign accept_end_bin = accept_i.bin - BinW'(accept_i.latency);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -216,7 +228,7 @@ module plt_match_formal
       since_accept_q <= '1;
       room_q <= 1'b1;
     end else begin
-      if (tb_i.sync) begin
+      if (tb.sync) begin
         since_sync_q <= '0;
       end else if (since_sync_q != '1) begin
         since_sync_q <= since_sync_q + 1'b1;
@@ -230,9 +242,9 @@ module plt_match_formal
     end
   end
 
-  assign sync_legal = !tb_i.sync
-      || (!tb_i.tick && (tb_i.bin == '0) && (since_sync_q >= GapW'(SyncGapCycles - 1)));
-  assign tick_legal = !tb_i.tick || (since_sync_q >= GapW'(BinCycles - 1));
+  assign sync_legal = !tb.sync
+      || (!tb.tick && (tb.bin == '0) && (since_sync_q >= GapW'(SyncGapCycles - 1)));
+  assign tick_legal = !tb.tick || (since_sync_q >= GapW'(BinCycles - 1));
   assign accept_legal = !accept_i.valid
       || (room_q && (accept_i.window != '0) && (accept_i.window <= WindowW'(WindowMax)));
   assign vetoed_legal = !accept_vetoed_i || !room_q;
@@ -334,7 +346,7 @@ module plt_match_formal
       sync_index_q <= '0;
       vetoed_index_q <= '0;
     end else begin
-      if (tb_i.sync && (queue_level != '0) && !synced_q) begin
+      if (tb.sync && (queue_level != '0) && !synced_q) begin
         synced_q <= 1'b1;
         sync_index_q <= accepts_q;
       end
@@ -387,7 +399,7 @@ module plt_match_formal
       cover (item_done && taken_skip_q);
       cover (entry_done);
       cover (item_done && (taken_repeat_q != '0));
-      cover (tb_i.sync && (queue_level != '0));
+      cover (tb.sync && (queue_level != '0));
       cover (accept_vetoed_i);
       cover (u_match.u_queue.accept_q.valid && vetoed_q && (accepts_q > vetoed_index_q));
       cover (item_done && synced_q && (items_events_q + taken_repeat_q >= sync_index_q));

@@ -8,7 +8,7 @@ module m94_miter
 (
     input logic clk_i,
     input logic rst_ni,
-    input timebase_t tb_i,
+    input timebase_t tb_next_i,
     input cfg_t cfg_i,
     input logic [7:0] chip_id_i,
     input accept_t accept_i,
@@ -42,7 +42,7 @@ module m94_miter
   ) u_gold (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .tb_i(tb_i),
+      .tb_next_i(tb_next_i),
       .cfg_i(cfg_i),
       .chip_id_i(chip_id_i),
       .accept_i(accept_i),
@@ -75,7 +75,7 @@ module m94_miter
   ) u_gate (
       .clk_i(clk_i),
       .rst_ni(rst_ni),
-      .tb_i(tb_i),
+      .tb_next_i(tb_next_i),
       .cfg_i(cfg_i),
       .chip_id_i(chip_id_i),
       .accept_i(accept_i),
@@ -129,6 +129,7 @@ module m94_miter
   assign lost_equal = (u_gold.lost_q == u_gate.lost_q);
 
   always_comb begin
+    assert (u_gold.tb_q == u_gate.tb_q);
     assert (u_gold.closed_q == u_gate.closed_q);
     assert (u_gold.fetched_q == u_gate.fetched_q);
     assert (u_gold.age_q == u_gate.age_q);

@@ -19,36 +19,39 @@ module tb_proofs;
 
   // TIMEBASE
   // Bins are a few cycles long at random so that lists churn faster than at 8 cycles per bin.
+  // The match harness takes the time base of the next cycle, so it is generated one cycle ahead.
   timebase_t   tb;
+  timebase_t   tb_ahead;
   int unsigned since;
   int unsigned bin_cycles;
   int unsigned bin_left;
   int unsigned sync_gap;
   int unsigned sync_odds;  // one sync in this many cycles
 
-  task automatic step_timebase();
-    tb.tick = 1'b0;
-    tb.sync = 1'b0;
-    tb.word_tick = ((cycle % WordCycles) == 0);
+  task automatic step_timebase(int unsigned at_cycle);
+    tb_ahead.tick = 1'b0;
+    tb_ahead.sync = 1'b0;
+    tb_ahead.word_tick = ((at_cycle % WordCycles) == 0);
     if (sync_gap != 0) begin
       sync_gap--;
     end
     if ((sync_gap == 0) && ($urandom_range(sync_odds - 1) == 0)) begin
-      tb.sync = 1'b1;
-      tb.bin = '0;
+      tb_ahead.sync = 1'b1;
+      tb_ahead.bin = '0;
       since = 0;
       bin_left = SyncBin - 1;
       sync_gap = SyncGap;
     end else if (bin_left == 0) begin
-      tb.tick = 1'b1;
-      tb.bin++;
+      tb_ahead.tick = 1'b1;
+      tb_ahead.bin++;
       if (since < 255) since++;
       bin_left = bin_cycles;
     end else begin
       bin_left--;
     end
-    tb.live_any = (since >= Quarantine);
-    tb.live_max = tb.live_any ? BinW'((since - Quarantine > 127) ? 127 : since - Quarantine) : '0;
+    tb_ahead.live_any = (since >= Quarantine);
+    tb_ahead.live_max = tb_ahead.live_any
+        ? BinW'((since - Quarantine > 127) ? 127 : since - Quarantine) : '0;
   endtask
 
   // BUFFER HARNESS
@@ -86,7 +89,7 @@ module tb_proofs;
   plt_match_formal u_match_formal (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .tb_i            (tb),
+      .tb_next_i       (tb_ahead),
       .cfg_i           (cfg),
       .accept_i        (accept),
       .accept_vetoed_i (accept_vetoed),
@@ -233,6 +236,7 @@ module tb_proofs;
     rst_n = 1'b0;
     cycle = 0;
     tb = '0;
+    tb_ahead = '0;
     buf_tb = '0;
     since = 0;
     bin_cycles = 7;
@@ -267,6 +271,7 @@ module tb_proofs;
 
     repeat (4) @(posedge clk);
     #0.5 rst_n = 1'b1;
+    step_timebase(0);
 
     for (cycle = 0; cycle < Cycles; cycle++) begin
       @(posedge clk);
@@ -276,7 +281,8 @@ module tb_proofs;
         sync_odds  = ($urandom_range(1) == 0) ? 500 : 20_000;
       end
 
-      step_timebase();
+      tb = tb_ahead;
+      step_timebase(cycle + 1);
       buf_tb = tb;
       if ($urandom_range(19_999) == 0) begin
         buf_tb.sync = 1'b1;
