@@ -912,9 +912,11 @@ module buf_env
         if ((release_due[i] == w) || at_hold(release_due[i], h)) release_due.delete(i);
       end
     end
+    // A release held back by a tick is dropped when a sync follows, because the sync frees the
+    // entry itself.
     for (int i = release_due.size() - 1; i >= 0; i--) begin
       if (cycle >= release_due[i].pop_cycle + 1) begin
-        if (release_due[i].must_release) begin
+        if (release_due[i].must_release && !tb.sync) begin
           fail({"last reader left its hold entry: ", release_due[i].description});
         end
         release_due.delete(i);
