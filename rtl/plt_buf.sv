@@ -17,7 +17,7 @@ module plt_buf
 ) (
     input logic clk_i,
     input logic rst_ni,
-    input timebase_t tb_i,
+    input timebase_t tb_next_i,
     input logic [LateLimitW-1:0] late_limit_i,
 
     input  buf_append_t    append_i,
@@ -78,6 +78,7 @@ module plt_buf
   endfunction
 
   // STATE
+  timebase_t tb_q;  // equal to the tb_o of plt_timebase
   slot_t slot_q[Slots];
   slot_t slot_d[Slots];
   hold_t hold_q[Holds];
@@ -89,7 +90,6 @@ module plt_buf
 
   // APPEND DECISION
   logic [SlotIdxW-1:0] expire_slot;
-  logic [SlotIdxW-1:0] expire_next_q;  // slot that expires at the next tick
   logic [SlotIdxW-1:0] append_slot;
   logic [BinW-1:0] append_age;
   logic append_fresh;
@@ -101,19 +101,19 @@ module plt_buf
   logic append_store;
   logic append_link;
 
-  assign expire_slot = tb_i.bin[SlotIdxW-1:0];
+  assign expire_slot = tb_q.bin[SlotIdxW-1:0];
   assign append_slot = append_i.bin[SlotIdxW-1:0];
-  assign append_age = tb_i.bin - append_i.bin;
+  assign append_age = tb_q.bin - append_i.bin;
 
   // In a tick cycle the slot of age 0 still holds the expiring bin, so an append to it sees a
   // cleared slot.
-  assign append_fresh = tb_i.tick && (append_slot == expire_slot);
+  assign append_fresh = tb_q.tick && (append_slot == expire_slot);
   assign append_tail = slot_q[append_slot].list.tail;
   assign append_count = append_fresh ? '0 : slot_q[append_slot].list.count;
   assign append_read = !append_fresh && slot_q[append_slot].read;
 
   // A hit that meets the flush of a sync is stamped in the old time base.
-  assign append_live = tb_i.live_any && !tb_i.sync && (append_age <= tb_i.live_max)
+  assign append_live = tb_q.live_any && !tb_q.sync && (append_age <= tb_q.live_max)
       && (32'(append_age) < Slots);
 
   always_comb begin
@@ -145,14 +145,7 @@ module plt_buf
   assign expire_list = slot_q[expire_slot].list;
   assign expire_truncated = slot_q[expire_slot].truncated;
 
-  // The late flag selects its slot from a local copy, because tb_i.bin fans out to every slot
-  // select and made this output the longest path of the unit. In a tick cycle the bin is always
-  // one past that of the cycle before. The copy has no reset, so it follows tb_i.bin through one.
-  always_ff @(posedge clk_i) begin
-    expire_next_q <= expire_slot + 1'b1;
-  end
-
-  assign expire_late_o = tb_i.tick && slot_q[expire_next_q].late;
+  assign expire_late_o = tb_q.tick && slot_q[expire_slot].late;
 
   // Time-outs and open hold entries
   always_comb begin
@@ -160,7 +153,7 @@ module plt_buf
     hold_open = '0;
     timeout_list = ListEmpty;
     for (int unsigned h = 0; h < Holds; h++) begin
-      timeout[h]   = tb_i.tick && hold_q[h].valid && (hold_q[h].ticks == TicksW'(HoldTicks - 1));
+      timeout[h]   = tb_q.tick && hold_q[h].valid && (hold_q[h].ticks == TicksW'(HoldTicks - 1));
       hold_open[h] = !hold_q[h].valid || timeout[h];
       if (timeout[h]) begin
         timeout_list = hold_q[h].list;
@@ -180,8 +173,8 @@ module plt_buf
 
   // A bin whose last reader has issued every read is freed whatever hold_need_i says, because
   // hold_need_i lags the end of a stream by a few cycles.
-  assign move = tb_i.tick && hold_need_i && !expire_done && (hold_open != '0);
-  assign expire_free = tb_i.tick && !move;
+  assign move = tb_q.tick && hold_need_i && !expire_done && (hold_open != '0);
+  assign expire_free = tb_q.tick && !move;
 
   // WALKER
   logic ram_write;
@@ -217,7 +210,7 @@ module plt_buf
   ) u_walk (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .tb_i            (tb_i),
+      .tb_i            (tb_q),
       .write_i         (ram_write),
       .write_addr_i    (free_q.head),
       .write_bin_i     (append_i.bin),
@@ -268,7 +261,7 @@ module plt_buf
   assign release_take = release_req && hold_q[release_index].valid;
   assign release_list = hold_q[release_index].list;
   assign splice_first = expire_free ? expire_list : ListEmpty;
-  assign splice_second = tb_i.tick ? timeout_list : (release_take ? release_list : ListEmpty);
+  assign splice_second = tb_q.tick ? timeout_list : (release_take ? release_list : ListEmpty);
   assign splice = list_join(splice_first, splice_second);
   assign splice_link = (splice_first.count != '0) && (splice_second.count != '0);
 
@@ -284,7 +277,7 @@ module plt_buf
   assign free_link = (remain.count != '0) && (splice.count != '0);
 
   always_comb begin
-    if (tb_i.sync) begin
+    if (tb_q.sync) begin
       free_d.head  = '0;
       free_d.tail  = PtrW'(Depth - 1);
       free_d.count = CountW'(Depth);
@@ -307,7 +300,7 @@ module plt_buf
     if (free_link) begin
       next_d[remain.tail] = splice.head;
     end
-    if (tb_i.sync) begin
+    if (tb_q.sync) begin
       for (int unsigned i = 0; i < Depth; i++) begin
         next_d[i] = PtrW'(i + 1);
       end
@@ -320,7 +313,7 @@ module plt_buf
       slot_d[s] = slot_q[s];
     end
 
-    if (tb_i.tick) begin
+    if (tb_q.tick) begin
       slot_d[expire_slot] = SlotEmpty;
     end
 
@@ -344,7 +337,7 @@ module plt_buf
       slot_d[read_slot].read = 1'b1;
     end
 
-    if (tb_i.sync) begin
+    if (tb_q.sync) begin
       for (int unsigned s = 0; s < Slots; s++) begin
         slot_d[s] = SlotEmpty;
       end
@@ -355,7 +348,7 @@ module plt_buf
   always_comb begin
     for (int unsigned h = 0; h < Holds; h++) begin
       hold_d[h] = hold_q[h];
-      if (tb_i.tick && hold_q[h].valid) begin
+      if (tb_q.tick && hold_q[h].valid) begin
         hold_d[h].ticks = hold_q[h].ticks + 1'b1;
       end
       if (timeout[h] || (release_take && (release_index == HoldW'(h)))) begin
@@ -363,12 +356,12 @@ module plt_buf
       end
       if (move && (move_index == HoldW'(h))) begin
         hold_d[h].valid = 1'b1;
-        hold_d[h].bin = tb_i.bin - BinW'(Slots);
+        hold_d[h].bin = tb_q.bin - BinW'(Slots);
         hold_d[h].list = expire_list;
         hold_d[h].truncated = expire_truncated;
         hold_d[h].ticks = '0;
       end
-      if (tb_i.sync) begin
+      if (tb_q.sync) begin
         hold_d[h].valid = 1'b0;
       end
     end
@@ -390,6 +383,7 @@ module plt_buf
       free_q.tail <= PtrW'(Depth - 1);
       free_q.count <= CountW'(Depth);
       status_q <= '0;
+      tb_q <= '0;
     end else begin
       for (int unsigned s = 0; s < Slots; s++) begin
         slot_q[s] <= slot_d[s];
@@ -403,6 +397,7 @@ module plt_buf
       free_q <= free_d;
       status_q.valid <= append_i.valid;
       status_q.result <= append_result;
+      tb_q <= tb_next_i;
     end
   end
 
@@ -451,10 +446,10 @@ module plt_buf
         int unsigned index;
         kind  = owner_kind_q[i];
         index = owner_index_q[i];
-        if (tb_i.sync) begin
+        if (tb_q.sync) begin
           kind = OwnFree;
         end else begin
-          if (tb_i.tick && (kind == OwnSlot) && (index == 32'(expire_slot))) begin
+          if (tb_q.tick && (kind == OwnSlot) && (index == 32'(expire_slot))) begin
             kind  = move ? OwnHold : OwnFree;
             index = 32'(move_index);
           end else if ((kind == OwnHold)
@@ -563,7 +558,7 @@ module plt_buf
   `PLT_ASSERT(hold_bins_unique_a, hold_bins_unique)
   `PLT_ASSERT(hold_ticks_distinct_a, hold_ticks_distinct)
   `PLT_ASSERT(one_timeout_per_tick, $onehot0(timeout))
-  `PLT_ASSERT(release_outside_tick, release_req |-> !tb_i.tick && !tb_i.sync)
+  `PLT_ASSERT(release_outside_tick, release_req |-> !tb_q.tick && !tb_q.sync)
   `PLT_ASSERT(release_of_valid_hold, release_req |-> hold_q[release_index].valid)
   `PLT_ASSERT(walk_location_held,
               location_valid && location_hold |-> hold_q[location_index[HoldW-1:0]].valid)
@@ -575,10 +570,9 @@ module plt_buf
   `PLT_ASSERT(free_count_range, free_q.count <= CountW'(Depth))
   `PLT_ASSERT_KNOWN(status_known, status_o.valid)
   `PLT_ASSERT_KNOWN(expire_late_known, expire_late_o)
-  `PLT_ASSERT(expire_slot_ahead, tb_i.tick |-> expire_next_q == expire_slot)
   `PLT_COVER(hold_moved, move)
-  `PLT_COVER(hold_table_full, tb_i.tick && hold_need_i && !expire_done && !move)
-  `PLT_COVER(hold_saved_after_read, tb_i.tick && hold_need_i && expire_done)
+  `PLT_COVER(hold_table_full, tb_q.tick && hold_need_i && !expire_done && !move)
+  `PLT_COVER(hold_saved_after_read, tb_q.tick && hold_need_i && expire_done)
   `PLT_COVER(hold_timed_out, timeout != '0)
   `PLT_COVER(append_overflow, append_i.valid && append_result == AppendOverflow)
 `endif

@@ -161,7 +161,7 @@ module plt_top
     plt_buf u_buf (
         .clk_i           (clk_i),
         .rst_ni          (rst_n),
-        .tb_i            (tb),
+        .tb_next_i       (tb_next),
         .late_limit_i    (cfg.late_limit),
         .append_i        (append[r]),
         .status_o        (append_status[r]),

@@ -15,7 +15,7 @@ module plt_buf_formal
 ) (
     input logic                           clk_i,
     input logic                           rst_ni,
-    input timebase_t                      tb_i,
+    input timebase_t                      tb_next_i,
     input logic          [LateLimitW-1:0] late_limit_i,
     input buf_append_t                    append_i,
     input logic                           hold_need_i,
@@ -38,7 +38,7 @@ module plt_buf_formal
   ) u_buf (
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
-      .tb_i            (tb_i),
+      .tb_next_i       (tb_next_i),
       .late_limit_i    (late_limit_i),
       .append_i        (append_i),
       .status_o        (status),
@@ -51,6 +51,18 @@ module plt_buf_formal
       .walk_beat_o     (walk_beat),
       .walk_ready_i    (walk_ready_i)
   );
+
+  // TIME BASE
+  // The harness loads its own copy at the same edge as the buffer, so it sees the same time base.
+  timebase_t tb_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tb_q <= '0;
+    end else begin
+      tb_q <= tb_next_i;
+    end
+  end
 
   // LISTS
   // The free list is list 0, bin slots follow, then hold entries. An idle hold entry counts as
@@ -112,15 +124,15 @@ module plt_buf_formal
   assign release_take = u_buf.release_take;
   assign release_index = u_buf.release_index;
 
-  assign expire_slot = tb_i.bin[SlotIdxW-1:0];
+  assign expire_slot = tb_q.bin[SlotIdxW-1:0];
   assign append_slot = append_i.bin[SlotIdxW-1:0];
-  assign append_rank = (tb_i.tick && (append_slot == expire_slot)) ? '0 : list_count[1+append_slot];
+  assign append_rank = (tb_q.tick && (append_slot == expire_slot)) ? '0 : list_count[1+append_slot];
   assign remain_count = list_count[0] - CountW'(append_store);
-  assign first_count = (tb_i.tick && !move) ? list_count[1+expire_slot] : '0;
+  assign first_count = (tb_q.tick && !move) ? list_count[1+expire_slot] : '0;
 
   always_comb begin
     for (int h = 0; h < Holds; h++) begin
-      timeout[h] = tb_i.tick && hold_valid[h] && (hold_ticks[h] == TicksW'(HoldTicks - 1));
+      timeout[h] = tb_q.tick && hold_valid[h] && (hold_ticks[h] == TicksW'(HoldTicks - 1));
     end
   end
 
@@ -130,7 +142,7 @@ module plt_buf_formal
     for (int i = 0; i < Depth; i++) begin
       owner_d[i] = owner_q[i];
       rank_d[i]  = rank_q[i];
-      if (tb_i.sync) begin
+      if (tb_q.sync) begin
         owner_d[i] = '0;
         rank_d[i]  = PtrW'(i);
       end else if (owner_q[i] == '0) begin
@@ -141,7 +153,7 @@ module plt_buf_formal
           rank_d[i] = rank_q[i] - 1'b1;
         end
       end else if (owner_q[i] <= ListW'(Slots)) begin
-        if (tb_i.tick && (owner_q[i] == ListW'(1 + expire_slot))) begin
+        if (tb_q.tick && (owner_q[i] == ListW'(1 + expire_slot))) begin
           if (move) begin
             owner_d[i] = ListW'(1 + Slots + move_index);
           end else begin
@@ -237,7 +249,7 @@ module plt_buf_formal
     end
   end
 
-  assign walker_release_apart = !u_buf.release_req || (!tb_i.tick && !tb_i.sync);
+  assign walker_release_apart = !u_buf.release_req || (!tb_q.tick && !tb_q.sync);
 
   // REACHED STATES
   logic free_empty;
@@ -246,7 +258,7 @@ module plt_buf_formal
   logic release_kept;
 
   assign free_empty = (list_count[0] == '0);
-  assign hold_full = tb_i.tick && hold_need_i && !u_buf.expire_done && !move;
+  assign hold_full = tb_q.tick && hold_need_i && !u_buf.expire_done && !move;
   assign timeout_moved = (timeout != '0) && move && (list_count[1+expire_slot] != '0);
   assign release_kept = release_take && (list_count[1+Slots+release_index] != '0);
 

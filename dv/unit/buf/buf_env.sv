@@ -76,7 +76,8 @@ module buf_env
 
   // DUT
   logic rst_n;
-  timebase_t tb;
+  timebase_t tb;  // as the buffer holds it in this cycle
+  timebase_t tb_next;
   logic [LateLimitW-1:0] late_limit;
   buf_append_t append;
   append_status_t status;
@@ -96,7 +97,7 @@ module buf_env
   ) dut (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
-      .tb_i            (tb),
+      .tb_next_i       (tb_next),
       .late_limit_i    (late_limit),
       .append_i        (append),
       .status_o        (status),
@@ -125,6 +126,7 @@ module buf_env
 
   // TIME BASE
   int bin_phase;
+  int next_phase;
   int since;
   int quarantine;
   int cycle;
@@ -412,30 +414,35 @@ module buf_env
     return request;
   endfunction
 
+  // The buffer loads its time base one cycle ahead, so the sync and the late limit it takes for
+  // its quarantine are decided in the cycle before the sync.
   function automatic void time_step(bit do_sync);
-    tb.word_tick = (cycle % WordCycles) == 0;
-    tb.sync = 0;
-    tb.tick = 0;
+    tb = tb_next;
+    bin_phase = next_phase;
+
+    tb_next.word_tick = ((cycle + 1) % WordCycles) == 0;
+    tb_next.sync = 0;
+    tb_next.tick = 0;
     if (do_sync) begin
       // A zero quarantine makes the sync cycle itself live
       if ((Slots < Horizon) && chance(30)) late_limit = '0;
-      tb.sync = 1;
-      tb.bin = '0;
-      bin_phase = 0;
+      tb_next.sync = 1;
+      tb_next.bin = '0;
+      next_phase = 0;
       since = 0;
       quarantine = int'(late_limit);
       syncs++;
     end else begin
-      bin_phase++;
-      if (bin_phase == BinCycles) begin
-        bin_phase = 0;
-        tb.tick   = 1;
-        tb.bin++;
+      next_phase++;
+      if (next_phase == BinCycles) begin
+        next_phase   = 0;
+        tb_next.tick = 1;
+        tb_next.bin++;
         if (since < 255) since++;
       end
     end
-    tb.live_any = since >= quarantine;
-    tb.live_max = (since < quarantine) ? '0 :
+    tb_next.live_any = since >= quarantine;
+    tb_next.live_max = (since < quarantine) ? '0 :
         BinW'((since - quarantine > 127) ? 127 : since - quarantine);
   endfunction
 
@@ -521,7 +528,9 @@ module buf_env
     beat_was_stalled = 0;
     ready_owed = 0;
     tb = '0;
+    tb_next = '0;
     bin_phase = 0;
+    next_phase = 0;
     since = 0;
     append = '0;
     walk_req_valid = 0;
@@ -1320,6 +1329,7 @@ module buf_env
     void'($urandom(Seed + seed_offset));
     rst_n = 0;
     tb = '0;
+    tb_next = '0;
     append = '0;
     hold_need = 0;
     walk_req_valid = 0;
@@ -1360,8 +1370,8 @@ module buf_env
     end
 
     // The time base stops with the stimulus, so no tick stays high while the other instance runs
-    tb.tick = 0;
-    tb.sync = 0;
+    tb_next.tick = 0;
+    tb_next.sync = 0;
   end
 
   // MAIN

@@ -52,7 +52,10 @@ module tb_proofs;
   endtask
 
   // BUFFER HARNESS
-  timebase_t buf_tb;
+  // The buffer follows the shared time base one cycle late, so the value it loads next is the
+  // shared one of this cycle.
+  timebase_t buf_tb;  // as the buffer holds it in this cycle
+  timebase_t buf_tb_next;
   logic [LateLimitW-1:0] buf_late_limit;
   buf_append_t buf_append;
   logic buf_hold_need;
@@ -63,7 +66,7 @@ module tb_proofs;
   plt_buf_formal u_buf_formal (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .tb_i            (buf_tb),
+      .tb_next_i       (buf_tb_next),
       .late_limit_i    (buf_late_limit),
       .append_i        (buf_append),
       .hold_need_i     (buf_hold_need),
@@ -234,6 +237,7 @@ module tb_proofs;
     cycle = 0;
     tb = '0;
     buf_tb = '0;
+    buf_tb_next = '0;
     since = 0;
     bin_cycles = 7;
     bin_left = 0;
@@ -277,10 +281,11 @@ module tb_proofs;
       end
 
       step_timebase();
-      buf_tb = tb;
+      buf_tb = buf_tb_next;
+      buf_tb_next = tb;
       if ($urandom_range(19_999) == 0) begin
-        buf_tb.sync = 1'b1;
-        buf_tb.tick = 1'b0;
+        buf_tb_next.sync = 1'b1;
+        buf_tb_next.tick = 1'b0;
       end
       step_walkers();
       step_accepts();
