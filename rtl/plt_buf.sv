@@ -570,6 +570,7 @@ module plt_buf
   `PLT_ASSERT(free_count_range, free_q.count <= CountW'(Depth))
   `PLT_ASSERT_KNOWN(status_known, status_o.valid)
   `PLT_ASSERT_KNOWN(expire_late_known, expire_late_o)
+  `PLT_ASSERT(bin_step, tb_q.tick |-> tb_q.bin == $past(tb_q.bin) + 1'b1)
   `PLT_COVER(hold_moved, move)
   `PLT_COVER(hold_table_full, tb_q.tick && hold_need_i && !expire_done && !move)
   `PLT_COVER(hold_saved_after_read, tb_q.tick && hold_need_i && expire_done)
