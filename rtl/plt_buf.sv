@@ -90,6 +90,7 @@ module plt_buf
 
   // APPEND DECISION
   logic [SlotIdxW-1:0] expire_slot;
+  logic [SlotIdxW-1:0] late_slot_q;  // copy of expire_slot for the late flag
   logic [SlotIdxW-1:0] append_slot;
   logic [BinW-1:0] append_age;
   logic append_fresh;
@@ -145,7 +146,14 @@ module plt_buf
   assign expire_list = slot_q[expire_slot].list;
   assign expire_truncated = slot_q[expire_slot].truncated;
 
-  assign expire_late_o = tb_q.tick && slot_q[expire_slot].late;
+  // The late flag selects its slot from a copy of its own, because the bin of tb_q fans out to
+  // every slot select and made this output the longest path of the unit. The copy has no reset,
+  // which keeps synthesis from merging it into tb_q, and it is read only in tick cycles.
+  always_ff @(posedge clk_i) begin
+    late_slot_q <= tb_next_i.bin[SlotIdxW-1:0];
+  end
+
+  assign expire_late_o = tb_q.tick && slot_q[late_slot_q].late;
 
   // Time-outs and open hold entries
   always_comb begin
@@ -571,6 +579,7 @@ module plt_buf
   `PLT_ASSERT_KNOWN(status_known, status_o.valid)
   `PLT_ASSERT_KNOWN(expire_late_known, expire_late_o)
   `PLT_ASSERT(bin_step, tb_q.tick |-> tb_q.bin == $past(tb_q.bin) + 1'b1)
+  `PLT_ASSERT(late_slot_copied, tb_q.tick |-> late_slot_q == expire_slot)
   `PLT_COVER(hold_moved, move)
   `PLT_COVER(hold_table_full, tb_q.tick && hold_need_i && !expire_done && !move)
   `PLT_COVER(hold_saved_after_read, tb_q.tick && hold_need_i && expire_done)
