@@ -149,8 +149,9 @@ $(addprefix coverage-top_,$(TOP_TESTS)): coverage-top_%: $(COV_DIR)/top/sim $(PY
 # formal/buf: exclusive list ownership of the hit buffer at 16 entries and 8 bins, with 2 hold
 # entries, a hold time-out of 3 bins and the walker cut free apart from releasing outside tick and
 # sync cycles. The harness keeps an owner and a rank for every entry and checks them against the
-# heads, tails, counts and next pointers. Bounded at 7 cycles from reset, about 2 minutes with
-# bitwuzla, because k-induction and abc pdr on the same checks stay undecided. Its cover task shows
+# heads, tails, counts and next pointers. Bounded at 8 cycles from reset, about 2 minutes with
+# bitwuzla, because k-induction and abc pdr on the same checks stay undecided. The buffer loads its
+# time base a cycle ahead, so the first cycle after reset has no tick or sync. Its cover task shows
 # that the bound reaches a full hold table, a time-out in the tick of a move and the release of a
 # held list, but not an empty free list. formal/match: frame order of the trigger queue at 4
 # entries and 2 skip records, with syncs and vetoed accept edges, bounded at 24 cycles from reset,

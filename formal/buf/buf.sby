@@ -5,7 +5,7 @@ cover
 [options]
 bmc: mode bmc
 cover: mode cover
-depth 7
+depth 8
 
 [engines]
 smtbmc bitwuzla

@@ -289,7 +289,7 @@ module plt_buf_formal
       assert (hold_ticks_distinct);
       assert (hold_ticks_range);
 
-      // An empty free list takes 17 cycles from reset, beyond the bound, so only the
+      // An empty free list takes 18 cycles from reset, beyond the bound, so only the
       // simulation twin covers it.
       cover (hold_full);
       cover (timeout_moved);
