@@ -37,7 +37,8 @@ module tb_extract;
   // DUT PORTS
   logic clk = 1'b0;
   logic rst_n = 1'b0;
-  timebase_t tb;
+  timebase_t tb;  // as the design's copies hold it in this cycle
+  timebase_t tb_next;
   cfg_t cfg;
   accept_t accept;
   logic [NumRegions-1:0] hold_need;
@@ -59,6 +60,7 @@ module tb_extract;
   // TESTBENCH STATE
   int cycle = 0;
   int abs_bin = 0;  // ticks since reset
+  int abs_bin_next = 0;
   int errors = 0;
   int next_order = 0;
   bit body_stalled = 1'b0;
@@ -102,7 +104,7 @@ module tb_extract;
   plt_match u_match (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .tb_i            (tb),
+      .tb_next_i       (tb_next),
       .cfg_i           (cfg),
       .chip_id_i       (8'h11),
       .accept_i        (accept),
@@ -132,7 +134,7 @@ module tb_extract;
     plt_buf u_buf (
         .clk_i           (clk),
         .rst_ni          (rst_n),
-        .tb_i            (tb),
+        .tb_next_i       (tb_next),
         .late_limit_i    (LateLimitW'(LateLimit)),
         .append_i        (append[r]),
         .status_o        (status[r]),
@@ -184,19 +186,22 @@ module tb_extract;
   endfunction
 
   // DRIVE
-  // Inputs change on the falling edge. Hits leave a region at most every other cycle.
+  // Inputs change on the falling edge, the time base one cycle ahead, because the design loads
+  // its copies from it. Hits leave a region at most every other cycle.
   task automatic drive();
-    timebase_t next = tb;
-    next.tick = ((cycle % BinCycles) == 0);
+    timebase_t next = tb_next;
+    tb = tb_next;
+    abs_bin = abs_bin_next;
+    next.tick = (((cycle + 1) % BinCycles) == 0);
     if (next.tick) begin
-      abs_bin++;
-      next.bin = BinW'(abs_bin);
+      abs_bin_next++;
+      next.bin = BinW'(abs_bin_next);
     end
     next.sync = 1'b0;
     next.word_tick = 1'b0;
     next.live_any = 1'b1;
     next.live_max = BinW'(Horizon - 1);
-    tb = next;
+    tb_next = next;
 
     for (int r = 0; r < NumRegions; r++) begin
       append[r] = '0;
@@ -838,6 +843,9 @@ module tb_extract;
     cfg = CfgReset;
     cfg.late_limit = LateLimitW'(LateLimit);
     tb = '0;
+    tb_next = '0;
+    tb_next.live_any = 1'b1;
+    tb_next.live_max = BinW'(Horizon - 1);
     accept = '0;
     body_ready = 1'b1;
     for (int r = 0; r < NumRegions; r++) begin

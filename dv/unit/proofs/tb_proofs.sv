@@ -55,7 +55,9 @@ module tb_proofs;
   endtask
 
   // BUFFER HARNESS
-  timebase_t buf_tb;
+  // The buffer takes the shared time base, with a rare sync of its own.
+  timebase_t buf_tb;  // as the buffer holds it in this cycle
+  timebase_t buf_tb_next;
   logic [LateLimitW-1:0] buf_late_limit;
   buf_append_t buf_append;
   logic buf_hold_need;
@@ -66,7 +68,7 @@ module tb_proofs;
   plt_buf_formal u_buf_formal (
       .clk_i           (clk),
       .rst_ni          (rst_n),
-      .tb_i            (buf_tb),
+      .tb_next_i       (buf_tb_next),
       .late_limit_i    (buf_late_limit),
       .append_i        (buf_append),
       .hold_need_i     (buf_hold_need),
@@ -238,6 +240,7 @@ module tb_proofs;
     tb = '0;
     tb_ahead = '0;
     buf_tb = '0;
+    buf_tb_next = '0;
     since = 0;
     bin_cycles = 7;
     bin_left = 0;
@@ -283,10 +286,11 @@ module tb_proofs;
 
       tb = tb_ahead;
       step_timebase(cycle + 1);
-      buf_tb = tb;
+      buf_tb = buf_tb_next;
+      buf_tb_next = tb_ahead;
       if ($urandom_range(19_999) == 0) begin
-        buf_tb.sync = 1'b1;
-        buf_tb.tick = 1'b0;
+        buf_tb_next.sync = 1'b1;
+        buf_tb_next.tick = 1'b0;
       end
       step_walkers();
       step_accepts();
