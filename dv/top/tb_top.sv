@@ -193,6 +193,86 @@ module tb_top;
     end
   end
 
+  // PORT LOG
+  // With +port_log=<file>, each chip output is written as "cycle name value" in every cycle where it
+  // changes, counting cycles like the model, so that two runs can be compared cycle by cycle.
+  typedef enum int {
+    LogHitReady,
+    LogBinGray,
+    LogCfgCol,
+    LogCfgCapture,
+    LogCfgShift,
+    LogCfgUpdate,
+    LogCfgData,
+    LogFastOr,
+    LogAccept,
+    LogBusy,
+    LogLinkData,
+    LogLinkValid,
+    LogPrdata,
+    LogPready,
+    LogPslverr,
+    LogIrq,
+    LogPorts
+  } port_log_t;
+
+  localparam int PortLogW = 64;
+
+  int port_log;
+  longint port_cycle;
+  logic [PortLogW-1:0] port_last[LogPorts][NumRegions];
+
+  // A region of -1 marks an output that is not split by region.
+  function automatic void log_port(port_log_t port, string name, int region,
+                                   logic [PortLogW-1:0] value);
+    int slot = region < 0 ? 0 : region;
+    if (port_cycle > 0 && value == port_last[port][slot]) return;
+    port_last[port][slot] = value;
+    if (region < 0) $fwrite(port_log, "%0d %s %0h\n", port_cycle, name, value);
+    else $fwrite(port_log, "%0d %s[%0d] %0h\n", port_cycle, name, region, value);
+  endfunction
+
+  initial begin
+    string file_name;
+    port_log   = 0;
+    port_cycle = -1;
+    if ($value$plusargs("port_log=%s", file_name)) begin
+      port_log = $fopen(file_name, "w");
+      if (port_log == 0) $fatal(1, "cannot write %s", file_name);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (port_log != 0) begin
+      port_cycle++;
+      for (int r = 0; r < NumRegions; r++) begin
+        log_port(LogHitReady, "hit_ready_o", r, PortLogW'(hit_ready[r]));
+        log_port(LogCfgCol, "cfg_col_o", r, PortLogW'(cfg_col[r]));
+        log_port(LogCfgCapture, "cfg_capture_o", r, PortLogW'(cfg_capture[r]));
+        log_port(LogCfgShift, "cfg_shift_o", r, PortLogW'(cfg_shift[r]));
+        log_port(LogCfgUpdate, "cfg_update_o", r, PortLogW'(cfg_update[r]));
+        log_port(LogCfgData, "cfg_data_o", r, PortLogW'(cfg_to_matrix[r]));
+      end
+      log_port(LogBinGray, "bin_gray_o", -1, PortLogW'(bin_gray));
+      log_port(LogFastOr, "fast_or_o", -1, PortLogW'(fast_or));
+      log_port(LogAccept, "accept_o", -1, PortLogW'(accept_out));
+      log_port(LogBusy, "busy_o", -1, PortLogW'(busy));
+      log_port(LogLinkData, "link_data_o", -1, PortLogW'(link_data));
+      log_port(LogLinkValid, "link_valid_o", -1, PortLogW'(link_valid));
+      log_port(LogPrdata, "prdata_o", -1, PortLogW'(prdata));
+      log_port(LogPready, "pready_o", -1, PortLogW'(pready));
+      log_port(LogPslverr, "pslverr_o", -1, PortLogW'(pslverr));
+      log_port(LogIrq, "irq_o", -1, PortLogW'(irq));
+    end
+  end
+
+  final begin
+    if (port_log != 0) begin
+      $fwrite(port_log, "end %0d\n", port_cycle);
+      $fclose(port_log);
+    end
+  end
+
   // WATCHDOG
   always @(posedge clk) begin
     if (model != null && model.now >= cycle_limit) begin
