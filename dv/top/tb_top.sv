@@ -266,6 +266,7 @@ module tb_top;
     end
   end
 
+  // A run stopped by $fatal skips final blocks and so leaves the log without its end line.
   final begin
     if (port_log != 0) begin
       $fwrite(port_log, "end %0d\n", port_cycle);
