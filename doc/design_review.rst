@@ -316,8 +316,9 @@ Review of the sign-off constraints and test hooks
 -------------------------------------------------
 
 The layout constraints were read against the assembled block, and the product RTL against what is
-synthesized. Rows S1 and S2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Row S3 is a finding
-of the boundary check that the fix of S1 made possible, and it is open.
+synthesized. Rows P1 and P2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Rows P3 and P4
+are findings of the boundary check that the fix of P1 made possible, and P5 and P6 of the layouts under
+the new constraints. P5 is open.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +329,7 @@ of the boundary check that the fix of S1 made possible, and it is open.
      - Severity
      - Fix
      - Covered by
-   * - S1
+   * - P1
      - A unit layout timed its ports from the ideal ``clk_i`` edge while its own clock tree reached its
        flops 400 to 450 ps later at WC. Input paths took the insertion delay as setup margin, and the
        clock-tree step paid it back with hold buffers on them, 5,032 in ``plt_mask`` and 694 in
@@ -338,26 +339,53 @@ of the boundary check that the fix of S1 made possible, and it is open.
        latency is set to the mean insertion delay of the unit's own tree at WC, and only then is timing
        repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
      - ``make pnr PNR_UNIT=plt_buf``: 83 hold buffers after the clock tree, latency 392.8 ps
-   * - S2
+   * - P2
      - No clock uncertainty was set, so every slack figure had no margin for jitter or for the tree of
        the assembled block.
      - medium
      - 100 ps setup and 20 ps hold uncertainty on both clocks.
      - ``make pnr``, ``make synth``
-   * - S3
-     - The unit runs give every port 600 ps input and 600 ps output delay. These compose only if the
-       part of a boundary path in the driving unit stays within 600 ps and the part in the receiving
-       unit within 600 ps. On the netlist of ``make synth``, 444 of 2,283 boundary nets are over, the
-       worst with 1,317 ps of logic past the ``plt_timebase`` port. Three driving parts exceed 600 ps
-       (844 ps from ``plt_match`` into ``plt_trig``, 733 ps from ``plt_ctl`` into ``plt_mask`` and
-       716 ps from ``plt_match`` into ``plt_buf``), partly because the time base passes through
-       ``plt_match`` into ``plt_buf`` and ``psel_i`` through ``plt_ctl`` into ``plt_mask``.
+   * - P3
+     - The unit runs give every port 600 ps input and 600 ps output delay, and no run bounds a boundary
+       path whose part in the driving unit exceeds the receiving unit's input delay while its part in
+       the receiving unit exceeds the driving unit's output delay. On the netlist of ``make synth``,
+       7 nets were such paths, ``walk_req_valid`` from ``plt_match`` into each ``plt_buf`` (608 to 665 ps
+       in ``plt_match``, 950 ps in ``plt_buf``), because the tick of the time base passed through the
+       stale term of ``plt_match`` into ``plt_buf``. A first form of the check required both parts within
+       their budgets and flagged 444 of 2,283 nets.
      - high
-     - Open. Budgets that add up to the period less the uncertainty (900 ps input and 1,500 ps output,
-       say) would pass before placement, but the laid-out ``plt_buf`` already needs 1,676 ps from
-       ``tb_i`` to its next pointers. The pass-through paths and the time-base fan-out in ``plt_buf``
-       must be registered, or those units laid out together.
-     - ``make synth`` (fails)
+     - ``plt_buf`` and ``plt_match`` load their own copies of the time base from the next value that
+       ``plt_timebase`` computes (``tb_next_o``), so no time-base path passes through ``plt_match``. The
+       check now passes a net when either unit run bounds its paths (the part in the driving unit within
+       the input delay, or the part in the receiving unit within the output delay). Requiring both was
+       more than the unit runs need, and no split of 2,400 ps into two budgets fits both.
+     - ``make synth``: 0 of 2,300 nets over. The chip outputs of all 54 top-level tests are the same in
+       every cycle with and without the copies (``+port_log``).
+   * - P4
+     - The boundary check charged the delay of the cell driving a boundary net to the driving unit, whose
+       run timed that cell against the 2 fF port load of the SDC. A probe of two small kept modules
+       passed the check while both unit runs met timing and the whole path missed by 100 ps.
+     - medium
+     - The driving cell's largest arc delay at the netlist's loads is counted in the receiving part.
+     - ``make synth``
+   * - P5
+     - The port clock latency is the mean insertion delay of the unit's tree at WC, and it is used at BC
+       as well. At BC the tree reaches the flops in about 110 ps in ``plt_trig`` against 267.5 ps, so an
+       output hold path at BC is judged against a capture about 160 ps later than the assembled block
+       would give. ``plt_trig`` ends at -41 ps of hold at BC on ``throttled_o[248]`` and ``plt_frame`` at
+       -42 ps on ``derand_level_o``, with every other figure met.
+     - medium
+     - Open. Time the outputs against the clock pin of a register near the mean arrival
+       (``set_output_delay -reference_pin``), so that the capture follows the unit's own tree in each
+       corner, and lay out every unit again.
+     - ``make pnr PNR_UNIT=plt_trig`` (fails at BC hold)
+   * - P6
+     - With 50 ps of hold margin, ``plt_trig`` needed over 5,000 buffers to lift its 3,268 direct
+       flop-to-flop and output hold paths by 10 ps, and the resizer stopped at its buffer limit in the
+       clock-tree step.
+     - medium
+     - Hold is repaired to 0 ps, except in ``plt_ctl``, which was laid out and passed with the margin.
+     - ``make pnr PNR_UNIT=plt_trig`` (reaches the end of the flow)
    * - T1
      - The triplicated register and its voter had upset and glitch nets and a voter port that existed
        only when ``SYNTHESIS`` was undefined, so the simulated RTL was not the synthesized RTL.

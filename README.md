@@ -110,7 +110,7 @@ requirements.
 | Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
-| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 7 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
+| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 8 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
 | Mutants (105 one-line faults on 31 RTL files, 40 control, 40 data and 25 reset, `mutants/table.csv`, deliberate test bugs applied to copies) | 93 killed by the test named in their row, 10 proved equivalent (`make mutants-equiv`), 2 equivalent by reading (M58, M59); rows that do not build or whose lines are gone are in `mutants/removed.csv` | `make mutants` |
@@ -135,24 +135,37 @@ its own voter, with no net shared between the three paths.
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 644,942 |
-| Flops | 74,615 |
+| Cells | 637,836 |
+| Flops | 74,786 |
 | RAM macros | 19 |
-| Area | 94,059 um^2 |
-| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +769 ps / +1,547 ps |
+| Area | 92,975 um^2 |
+| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,567 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
-| Boundary nets over the unit port budgets | 444 of 2,283 (the target fails) |
-| Run time and peak memory | 20 minutes of CPU in synthesis (51 minutes on a loaded machine), 4 minutes for the checks, about 5 GB |
+| Boundary nets that no unit layout bounds | 0 of 2,300 |
+| Run time and peak memory | 15 minutes of CPU in synthesis (22 minutes on a loaded machine), 7 minutes for the checks, 4.8 GB |
 
-`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts. At
-the first pin past the boundary, the arrival must be at most the 600 ps input delay and the required time
-at least the period less the setup uncertainty and the 600 ps output delay. This covers setup to data
-pins at both corners, before placement, with ideal clocks and no wire delay. It does not cover hold, the
-skew between the trees of two units, the wires between them, the resets or the asynchronous inputs.
-On the final RTL, 444 nets are over, so `make synth` fails. The worst is from `plt_timebase` into
-`plt_match` (300 ps in the driving unit, 1,317 ps in the receiving one), because the time base passes
-through `plt_match` into `plt_buf`. The whole paths meet timing before placement, as the slack above
-shows, but the unit layouts do not bound them (see the known issues).
+`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts
+(600 ps input and 600 ps output delay). A unit run times the part of a boundary path in its own unit
+against the other unit's budget, so the run of the receiving unit bounds the whole path when the part in
+the driving unit is at most 600 ps, and the run of the driving unit bounds it when the part in the
+receiving unit is at most 600 ps. The check takes both parts at each load past the boundary, counts the
+delay of the cell that drives the net in the receiving part (the driving unit's run saw only the port
+load of the SDC), and fails on a net that meets neither budget. Where a path starts or ends in the glue of
+`plt_top`, the part in the unit must fit alone. This covers setup to data pins at both corners, before
+placement, with ideal clocks and no wire delay. It does not cover hold, the skew between the trees of two
+units, the wires between them, the input slew at the receiving unit, the resets or the asynchronous
+inputs. It also does not bound the layouts themselves: a unit layout holds the part that passed here only
+to its own budget of 1,800 ps, not to 600 ps. The loads without a timed path (the resets, 4 pins behind a
+constant and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0) are counted and not checked,
+and `busy_o`, which also feeds `plt_ctl`, is named as not checked.
+
+On the final RTL no boundary net is over. The worst part in a driving unit is 971 ps (`accept_room_o` of
+`plt_match` into `plt_trig`, 234 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
+from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
+time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
+Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
+`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests give the same chip outputs in every cycle on
+the RTL with and without the copies (port logs of `+port_log`, compared at the default seeds).
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
@@ -250,8 +263,8 @@ that is not run, with its reason.
   120-minute limit.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
-  needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 7
-  cycles and does not reach an empty free list (17 cycles or more) or a walk of a full list, and each
+  needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 8
+  cycles and does not reach an empty free list (18 cycles or more) or a walk of a full list, and each
   further step costs three to four times the last. The walker is cut free, so its reads, release timing
   and `expire_done` are checked only in simulation. The simulation twin (`make unit-proofs`) fails unless
   it reaches an empty free list, a full hold table, a time-out on a move and a release.
@@ -287,8 +300,9 @@ that is not run, with its reason.
   by at most 4 a cycle, so 0xFFFFFFFF takes at least 1.07 billion cycles, and a master accept due with
   no room, because the derandomizer would have to gain 512 words in about 635 cycles between the last
   coincidence and the first sync, which leaves the stimulus no margin.
-- The top-level and `unit-ctl` builds print three MULTIDRIVEN warnings for the configuration copy flops,
-  because the testbench injects upsets by forcing and releasing them.
+- The top-level and `unit-ctl` builds waive MULTIDRIVEN on the three configuration copy flops, because
+  Verilator counts the release of a forced flop as a second writer and the upset tests force them. In
+  those two builds the waiver would also hide a second writer in the RTL, which `make lint` still finds.
 - The matrix model adds no more cluster hits to a region once its waiting hits, plus half the age in
   cycles of the oldest of them, reach 160, so that every hit leaves the matrix within the 1 us the
   specification assumes. Without it, a cluster at the chip edge, or two clusters close in time in one
@@ -312,6 +326,6 @@ that is not run, with its reason.
   Only M36, M67 and the three rows of `plt_top` have been run against a top-level test.
 - `plt_sync` has one mutant, `plt_tmr_vote` one, and `plt_gf256` and `plt_ram_1p` two each, because no
   further line of theirs matches an operator of the fixed list. The RAM macro wrappers get none.
-- The `two_cycle_delay` assertion of `plt_sync` fails on a reset pulse that falls between two clock edges,
-  because it samples the reset only at the edges. The unit test of the synchronizers holds every reset
-  across an edge.
+- The `plt_rst_sync` assertions sample `rst_ni` at the clock edges, so they check nothing after a reset
+  pulse that falls between two edges. The unit test of the synchronizers (`make unit-sync`) checks such
+  pulses against its model.
