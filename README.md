@@ -177,36 +177,44 @@ hold paths pessimistic there. `syn/sta.tcl` takes the setup and hold slack of ea
 the final database, the port clock latency from the clock-tree log and the rest from the flow's reports,
 and prints one row per unit.
 
+Hold is repaired to 0 ps, except in `plt_ctl`, which was laid out with 50 ps to spare
+(`HOLD_SLACK_MARGIN`). The rows are on the final RTL unless the make target column says otherwise.
+
 | Unit | Cells | Area (um^2) | Port clock latency (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
 |---|---|---|---|---|---|---|---|
-| `plt_timebase` | 383 | 51 | 86.0 | +1,250 / +46 | +1,500 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_timebase` | 394 | 51 | 87.6 | +624 / +47 | +938 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 121.4 | +1,103 / +36 | +1,155 / +17 | 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
 | `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped) |
+| `plt_trig` | 25,158 | 3,642 | 267.5 | +666 / +34 | +1,122 / -41 | 0 | `make pnr PNR_UNIT=plt_trig` (missed twice) |
+| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
+MASK_ROW
+| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
+| `plt_match` | | | | | | | not laid out |
 
-`plt_buf` is a miss at its first attempt under these constraints. The clock-tree step added 83 hold
-buffers and global routing 180 more, against 694 at the clock tree under the earlier constraints. After
-global routing (no overflow) the worst setup slack was -10.9 ps at WC, from `tb_i` through 23 cells of logic
-and fan-out buffers into the next pointers, 1,676 ps after the 600 ps input delay, and the worst hold
-slack +0.4 ps. The flow repairs no timing after global routing, so the layout would most likely have
-ended with a setup miss of that size. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB
-peak on 5 threads) and passed 22 GB in its second, so it was stopped to keep the machine, and with it
-this session, alive.
+Every unit that reaches the end of the flow has every net routed. `plt_trig` and `plt_frame` miss only
+hold at BC, each on an output port, and both by the pessimism of the port clock latency (design review
+P5). In `plt_trig` the tree reaches `throttled_o[248]`'s flop at BC in 109 ps, while the capture of the
+port is at 267.5 ps, the WC figure, and the path ends at -41 ps. Its first run, with 50 ps of hold margin,
+stopped in the clock-tree step at the resizer's buffer limit (5,123 hold buffers, design review P6); the
+second run added 81 hold buffers after the clock tree and 711 after global routing. In `plt_frame` the
+global-routing repair left the outputs at +0.3 ps, detailed routing took them to -42 ps
+(`derand_level_o`) and the derandomizer macro to -2.6 ps, and its second run, with the margin, stopped
+at the buffer limit after 1,049 hold buffers. The triplication check passes on the laid-out `plt_ctl`,
+with all 369 configuration bits kept apart. The `plt_timebase` row is on the final RTL, with the
+next-value port.
 
-`plt_frame` misses hold at BC. In its first run the global-routing repair left its outputs at +0.3 ps,
-and detailed routing took them to -42 ps (`derand_level_o`) and the derandomizer macro to -2.6 ps. The
-flow now repairs hold with 50 ps to spare (`HOLD_SLACK_MARGIN`), and with that the second run stopped in
-the clock-tree step when the resizer reached its buffer limit after 1,049 hold buffers. `plt_ctl` was laid
-out with the margin and passes, and the triplication check passes on it, with all 369 configuration
-bits kept apart. `plt_timebase` and `plt_cap` were laid out before the margin was set.
-
-`plt_match`, `plt_mask` and `plt_trig` have not been laid out under these constraints. Under the earlier
-constraints (ports timed from the ideal clock edge, no uncertainty), `plt_trig` passed (25,497 cells,
-+706 / +55 ps at WC, +1,149 / +22 ps at BC, no DRC violation), `plt_mask` was stopped in detailed
-routing with 788 violations after its third pass, and `plt_match` was not laid out. Area includes the
-RAM macros. The `plt_timebase` row was laid out before `make synth` kept every unit, which does not change
-a unit run.
+`plt_buf` was last laid out before it kept its own copy of the time base. That run added 83 hold
+buffers at the clock tree and 180 at global routing, and after global routing (no overflow) the worst
+setup slack was -10.9 ps at WC, from `tb_i` through 23 cells into the next pointers, 1,676 ps after the
+600 ps input delay. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB peak
+on 5 threads) and passed 22 GB in its second, so it was stopped. With the copy, `plt_buf` synthesized
+alone has +1,762 ps at WC before placement from `tb_next_i`, +604 ps from `append_i` (through the slot
+select and the tail decode into the next pointers), +758 ps from `walk_req_i` and +1,124 ps between
+registers. The first layout lost about 590 ps on the `tb_i` path against that kind of figure, so
+`append_i` is the path at risk. `plt_match` (about 77,000 cells) has not been laid out. Synthesized alone
+with its copy, its worst slack at WC before placement is +841 ps (`accept_room_o`), +934 ps from
+`accept_i` and +1,302 ps between registers. Both need the machine to themselves for about three hours
+each. Area includes the RAM macros.
 
 ### Netlist tests
 
@@ -236,28 +244,32 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,281 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Release 1.0 is not reached. `plt_match`, `plt_mask` and `plt_trig` have not been laid out under the
-  current constraints, the `plt_buf` layout was stopped in detailed routing, and `plt_frame` misses
-  hold, as the section above says.
-- The unit port budgets do not compose. `make synth` fails its boundary check with 444 of 2,283 nets over
-  the 600 ps input and output budgets, the worst with 1,317 ps of logic past the `plt_timebase` port, and
-  three units pass paths through from one port to another (`plt_match` from the time base to `plt_buf`,
-  `plt_ctl` from `psel_i` to `plt_mask`). The whole paths meet timing before placement (+769 ps at WC), but
-  no unit layout bounds the part of a boundary path that lies in the other unit.
-- The `plt_buf` layout misses setup at its first attempt under the current constraints: -10.9 ps at WC
-  after global routing, from `tb_i` into the next pointers, and 19,146 router violations after the first
-  detailed-routing pass, where it was stopped at 22 GB (`make pnr PNR_UNIT=plt_buf`). Under the earlier
-  constraints it missed twice (-1 ps after global routing, 20,386 violations after the first pass).
-- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster, so output
-  hold paths are judged against a later capture than the assembled block would give, and the flow may add
-  hold buffers on them that the block does not need.
+- Release 1.0 is not reached. `plt_buf` and `plt_match` have not been laid out on the final RTL, and
+  `plt_trig` and `plt_frame` miss hold at BC, as the section above says.
+- `plt_trig` and `plt_frame` miss hold at BC twice under the current constraints (`make pnr
+  PNR_UNIT=plt_trig`, `make pnr PNR_UNIT=plt_frame`). `plt_trig` ends at -41 ps on `throttled_o[248]` with
+  every other figure met, after a first run that stopped at the resizer's buffer limit with 50 ps of hold
+  margin. `plt_frame` ends at -42 ps on `derand_level_o`, and its second run, with the margin, stopped at
+  the buffer limit too. Both misses are output ports judged at BC against the WC port clock latency.
+- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster (109 ps
+  against 267.5 ps in `plt_trig`), so output hold paths are judged against a later capture than the
+  assembled block would give, and the flow adds hold buffers on them that the block does not need.
+  Timing the outputs against a register clock pin of the unit (`-reference_pin`) would follow the tree in
+  each corner, but needs every unit laid out again.
+- The `plt_buf` layout missed setup at its first attempt under the current constraints, on the RTL before
+  its time base copy: -10.9 ps at WC after global routing, from `tb_i` into the next pointers, and 19,146
+  router violations after the first detailed-routing pass, where it was stopped at 22 GB. Under the
+  earlier constraints it missed twice (-1 ps after global routing, 20,386 violations after the first
+  pass). With the copy, `append_i` has the least slack before placement (+604 ps), about what `tb_i` had
+  before the layout that missed.
+- The boundary check of `make synth` reads the synthesized netlist. A unit layout holds the part of a
+  path that passed there only to its own budget of 1,800 ps, so the check does not bound the layouts. A
+  net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
+  (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
+  `plt_trig` run did not time.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
-- `plt_frame` misses hold at BC twice under the current constraints: -42 ps on `derand_level_o` after
-  detailed routing without a hold margin, and a stop at the resizer's buffer limit in the clock-tree step
-  with the 50 ps margin (`make pnr PNR_UNIT=plt_frame`). Its output hold at BC carries the pessimism of
-  the WC port clock latency.
 - A CI run took 42 minutes on this 8-core machine beside a layout and the netlist tests, with 215 minutes
   of CPU time, most of it in `make mutants`. On a machine with 2 cores it would come close to the
   120-minute limit.
