@@ -187,7 +187,7 @@ Hold is repaired to 0 ps, except in `plt_ctl`, which was laid out with 50 ps to 
 | `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_trig` | 25,158 | 3,642 | 267.5 | +666 / +34 | +1,122 / -41 | 0 | `make pnr PNR_UNIT=plt_trig` (missed twice) |
 | `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
-MASK_ROW
+| `plt_mask` | 55,970 placed | 12,088 | 444.8 | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
 | `plt_match` | | | | | | | not laid out |
 
@@ -202,6 +202,13 @@ global-routing repair left the outputs at +0.3 ps, detailed routing took them to
 at the buffer limit after 1,049 hold buffers. The triplication check passes on the laid-out `plt_ctl`,
 with all 369 configuration bits kept apart. The `plt_timebase` row is on the final RTL, with the
 next-value port.
+
+`plt_mask` did not reach the end of the flow at its first attempt under these constraints. The clock-tree
+step added 2,413 hold buffers, most of them on the address inputs of the mask RAM macros (-99.7 ps before
+repair), and global routing 2,881 more. After global routing the worst setup slack over both corners was
++34.9 ps and the worst hold slack -1.3 ps. Detailed routing left 12,836 violations after its first pass
+(about 30 minutes on 4 threads) and was killed by the kernel for memory in its second, at 17.6 GB, while
+the netlist tests ran beside it.
 
 `plt_buf` was last laid out before it kept its own copy of the time base. That run added 83 hold
 buffers at the clock tree and 180 at global routing, and after global routing (no overflow) the worst
@@ -220,7 +227,7 @@ each. Area includes the RAM macros.
 
 `make gate-x` passes on the netlist of the final RTL from `make synth`. Started from unknown state in
 Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
-known, and they stay known for the 426 cycles checked (6 minutes). On a netlist before an earlier control
+known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist before an earlier control
 fix it failed, because `cfg_data_o` was not low in reset.
 
 `make gate-test` passes on the same netlist. `smoke` runs its 5,158 cycles (12 hits, one accept and one
@@ -228,24 +235,29 @@ frame) with no error. `random_traffic` runs 163,256 cycles with 8,822 hits, 13 a
 and puts all 623 in-window hits in frames with no bin flagged. Both links decode with reedsolo. With
 copy 1 of configuration bit 368 upset at clock edge 1000 in a second `smoke` run, the copies disagree for
 one cycle, the only error is the one TMR correction that the counter check does not expect, and the link
-still decodes. The whole target took 22 minutes with `VJOBS=3` beside a layout.
+still decodes. The whole target took 25 minutes with `VJOBS=1` beside a layout.
 
 The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
 `plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
 As a hierarchical block it also passed on an earlier netlist, but needed 9.4 GB, because the first
 Verilator run keeps 3.5 GB while the blocks are built. The cell models are written by yosys from the
 Liberty files, and Verilator reads them faster than the stock models (98 s against 148 s for `plt_buf`).
-`make gate-cells` checks them against the stock models for all 73 cell types of the netlist, with every
+`make gate-cells` checks them against the stock models for all 69 cell types of the netlist, with every
 input combination of the combinational cells and 4,000 random steps of each flop, including the
-asynchronous set and reset of `DFFASRHQNx1`. All 7,281 checks agree.
+asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
 
 ## Known issues
 
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Release 1.0 is not reached. `plt_buf` and `plt_match` have not been laid out on the final RTL, and
-  `plt_trig` and `plt_frame` miss hold at BC, as the section above says.
+- Release 1.0 is not reached. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
+  `plt_mask` layout did not reach the end of the flow, and `plt_trig` and `plt_frame` miss hold at BC, as
+  the section above says.
+- The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
+  under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
+  violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
+  the worst of both corners, and 5,294 hold buffers, most on the address inputs of its RAM macros.
 - `plt_trig` and `plt_frame` miss hold at BC twice under the current constraints (`make pnr
   PNR_UNIT=plt_trig`, `make pnr PNR_UNIT=plt_frame`). `plt_trig` ends at -41 ps on `throttled_o[248]` with
   every other figure met, after a first run that stopped at the resizer's buffer limit with 50 ps of hold
