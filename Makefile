@@ -19,6 +19,19 @@ PYTHON     := $(VENV)/bin/python
 
 all: lint elab test
 
+# COMPILER CACHE
+# The unit and top-level sims compile through ccache where it is installed, with the cache in the
+# build folder, so that a mutant build compiles only the files that its changed line reaches.
+# Output groups are off, because their number follows -j and would give the same model other
+# files, and so other cache entries, at another VJOBS. COPT sets the optimisation of the model's
+# C++, Verilator's own -Os when empty.
+COMPILER_CACHE ?= $(abspath $(BUILD))/ccache
+COPT           ?=
+CCACHE         := $(shell command -v ccache)
+VBUILD          = $(if $(CCACHE),OBJCACHE=ccache CCACHE_DIR=$(COMPILER_CACHE)) \
+                  $(VERILATOR) $(VFLAGS) --output-groups 0 \
+                  $(if $(COPT),-MAKEFLAGS "OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT)")
+
 # PYTHON CHECKERS
 $(PYTHON):
 	python3 -m venv $(VENV)
@@ -41,10 +54,13 @@ elab:
 # UNIT TESTS
 unit: $(addprefix unit-,$(UNITS))
 
-$(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
-	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$* -o sim --top-module tb_$* \
-	  -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
+UNIT_SIMS := $(addprefix $(BUILD)/unit/,$(addsuffix /sim,$(UNITS)))
+
+$(UNIT_SIMS): $(BUILD)/unit/%/sim: $(RTL) $(wildcard rtl/*.svh dv/unit/*/*.sv dv/unit/*/files.f)
+	@mkdir -p $(@D)
+	$(VBUILD) --Mdir $(@D) -o sim --top-module tb_$* -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
+
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim $(PYTHON)
 	cd $(BUILD)/unit/$* && PATH=$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
 
 # TOP-LEVEL TESTS
@@ -54,9 +70,9 @@ TOP_LIST  ?= dv/top/tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
 test_args  = awk -v name=$(1) '$$1 == name {sub(/\#.*/, ""); $$1 = ""; print}' $(2)
 
-$(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh)
+$(BUILD)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh)
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
+	$(VBUILD) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
 	  $(RTL) $(wildcard dv/top/*_pkg.sv) $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv))
 
 top: $(addprefix top-,$(TOP_TESTS))
