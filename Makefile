@@ -198,19 +198,22 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # MUTANTS
 # make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
-# its top-level test. A unit build and run takes 10 to 80 s on two threads of a quiet machine, and
-# killed mutants mostly stop within seconds, so the unit runs stay in CI at under an hour of one
-# job's time for the whole table. A top-level run needs its own build of the whole testbench, 7
-# minutes on two threads of a quiet machine against 10 to 70 s for the test itself, which makes
-# about 10 hours of one job for the table. mutants-top therefore runs outside CI.
+# its top-level test. Each row builds its test in its own copy of the tree. The unchanged sims are
+# built first and fill the compiler cache, so a unit row recompiles only the C++ that its changed
+# line reaches, mostly one or two files. The C++ of a top-level row is compiled at -O0, because its
+# changed line renumbers Verilator's temporaries in every file, and an unoptimised build takes about
+# 2 minutes of CPU time against 12 at -Os while its test runs a few seconds longer. A unit row
+# takes 5 to 60 s of CPU time and a top-level row 2 to 3 minutes plus its test, so the unit rows stay
+# in CI. mutants-top runs outside CI, because each top-level test is longer.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
-MUTANT_JOBS  ?= 4
-MUTANT_VJOBS ?= 2
-MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV)
+MUTANT_JOBS  ?= $(shell nproc)
+MUTANT_VJOBS ?= 1
+MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV) \
+                COMPILER_CACHE=$(COMPILER_CACHE)
 
 .PHONY: mutants-top mutants-equiv
 
-mutants: $(PYTHON)
+mutants: $(PYTHON) $(UNIT_SIMS)
 	$(MUTANT_ENV) mutants/run.sh
 
 mutants-top: $(PYTHON)

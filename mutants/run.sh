@@ -2,13 +2,14 @@
 # Apply each mutant of mutants/table.csv to a copy of the tree and run its test there.
 # Usage: mutants/run.sh [--top] [id...]   (default: every row). Without --top each row runs its unit
 # test (column test), with --top its top-level test (column top). MUTANT_JOBS sets the parallel runs,
-# VJOBS the Verilator jobs of each build.
+# VJOBS the Verilator jobs of each build, and COMPILER_CACHE the ccache folder that the builds share.
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 work=${MUTANT_BUILD:-$root/build/mutants}
-jobs=${MUTANT_JOBS:-4}
+jobs=${MUTANT_JOBS:-$(nproc)}
 venv=${VENV:-$work/venv}
-vjobs=${VJOBS:-2}
+vjobs=${VJOBS:-1}
+cache=${COMPILER_CACHE:-$work/ccache}
 mode=unit
 if [ "${1:-}" = "--top" ]; then
   mode=top
@@ -17,7 +18,7 @@ fi
 mkdir -p "$work"
 
 run_one() {
-  local id=$1 row file line old new test top target copy current indent status sim started
+  local id=$1 row file line old new test top target copy current indent status sim started copt
   row=$(python3 -c 'import csv, sys
 for r in csv.DictReader(open(sys.argv[1])):
     if r["id"] == sys.argv[2]:
@@ -39,13 +40,14 @@ for r in csv.DictReader(open(sys.argv[1])):
   indent=$(sed -n "${line}p" "$target" | sed 's/[^ ].*//')
   awk -v n="$line" -v text="$indent$new" 'NR == n {print text; next} {print}' "$target" > "$target.new" \
     && mv "$target.new" "$target"
+  # The C++ of a top-level build is not optimised, see MUTANTS in the Makefile
   case $test in
-    unit-*) sim="$copy/build/unit/${test#unit-}/sim" ;;
-    top-*) sim="$copy/build/top/sim" ;;
+    unit-*) sim="$copy/build/unit/${test#unit-}/sim" copt="" ;;
+    top-*) sim="$copy/build/top/sim" copt=-O0 ;;
   esac
   started=$(date +%s)
-  timeout 1800 make -C "$copy" BUILD="$copy/build" VENV="$venv" VJOBS="$vjobs" "$test" \
-    > "$copy/run.log" 2>&1
+  timeout 1800 make -C "$copy" BUILD="$copy/build" VENV="$venv" VJOBS="$vjobs" \
+    COMPILER_CACHE="$cache" COPT="$copt" "$test" > "$copy/run.log" 2>&1
   status=$?
   if [ $status -eq 124 ]; then
     # A wall-clock time-out is no kill.
@@ -66,7 +68,7 @@ for r in csv.DictReader(open(sys.argv[1])):
   fi
 }
 export -f run_one
-export root work venv vjobs mode
+export root work venv vjobs cache mode
 
 ids=("$@")
 [ ${#ids[@]} -eq 0 ] && mapfile -t ids < <(tail -n +2 "$root/mutants/table.csv" | cut -d, -f1)
