@@ -198,13 +198,14 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # MUTANTS
 # make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
-# its top-level test. Each row builds its test in its own copy of the tree. The unchanged sims are
-# built first and fill the compiler cache, so a unit row recompiles only the C++ that its changed
-# line reaches, mostly one or two files. The C++ of a top-level row is compiled at -O0, because its
-# changed line renumbers Verilator's temporaries in every file, and an unoptimised build takes about
-# 2 minutes of CPU time against 12 at -Os while its test runs a few seconds longer. A unit row
-# takes 5 to 60 s of CPU time and a top-level row 2 to 3 minutes plus its test, so the unit rows stay
-# in CI. mutants-top runs outside CI, because each top-level test is longer.
+# its top-level test, each row in its own copy of the tree. The unchanged unit sims are built first
+# and fill the compiler cache, so a unit row compiles only the C++ files that its changed line
+# reaches, about 15 s of CPU time per row with its test against 60 s for a unit build without the
+# cache. A changed line of the top level renumbers Verilator's temporaries all through the model,
+# so the cache does not help there, and a top-level row compiles at -O0, about 2 minutes of CPU time
+# against 12 at -Os. Its test then runs about six times slower, which costs seconds on the two tests
+# of the table. Every build runs one job, one row per core, because a build from the cache has
+# little to share out. mutants-top builds the whole testbench for every row and runs outside CI.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS  ?= $(shell nproc)
 MUTANT_VJOBS ?= 1
