@@ -19,6 +19,19 @@ PYTHON     := $(VENV)/bin/python
 
 all: lint elab test
 
+# COMPILER CACHE
+# The unit and top-level sims compile through ccache where it is installed, with the cache in the
+# build folder, so that a mutant build compiles only the files that its changed line reaches.
+# Output groups are off, because their number follows -j and would give the same model other
+# files, and so other cache entries, at another VJOBS. COPT sets the optimisation of the model's
+# C++, Verilator's own -Os when empty.
+COMPILER_CACHE ?= $(abspath $(BUILD))/ccache
+COPT           ?=
+CCACHE         := $(shell command -v ccache)
+VBUILD          = $(if $(CCACHE),OBJCACHE=ccache CCACHE_DIR=$(COMPILER_CACHE)) \
+                  $(VERILATOR) $(VFLAGS) --output-groups 0 \
+                  $(if $(COPT),-MAKEFLAGS "OPT_FAST=$(COPT) OPT_GLOBAL=$(COPT)")
+
 # PYTHON CHECKERS
 $(PYTHON):
 	python3 -m venv $(VENV)
@@ -41,10 +54,14 @@ elab:
 # UNIT TESTS
 unit: $(addprefix unit-,$(UNITS))
 
-$(addprefix unit-,$(UNITS)): unit-%: $(PYTHON)
-	@mkdir -p $(BUILD)/unit/$*
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/unit/$* -o sim --top-module tb_$* \
+UNIT_SIMS := $(addprefix $(BUILD)/unit/,$(addsuffix /sim,$(UNITS)))
+
+$(UNIT_SIMS): $(BUILD)/unit/%/sim: $(RTL) $(wildcard rtl/*.svh dv/unit/*/*.sv dv/unit/*/*.vlt dv/unit/*/files.f)
+	@mkdir -p $(@D)
+	$(VBUILD) --Mdir $(@D) -o sim --top-module tb_$* \
 	  $(wildcard dv/unit/$*/*.vlt) -f dv/unit/$*/files.f $(wildcard dv/unit/$*/*.sv)
+
+$(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim $(PYTHON)
 	cd $(BUILD)/unit/$* && PATH=$(VENV)/bin:$$PATH ./sim $(SIMFLAGS) +src=$(CURDIR)/dv/unit/$*
 
 # TOP-LEVEL TESTS
@@ -54,9 +71,9 @@ TOP_LIST  ?= dv/top/tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
 test_args  = awk -v name=$(1) '$$1 == name {sub(/\#.*/, ""); $$1 = ""; print}' $(2)
 
-$(BUILD)/top/sim: $(RTL) $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.vlt)
+$(BUILD)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh dv/top/*.vlt)
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(VFLAGS) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
+	$(VBUILD) --Mdir $(BUILD)/top -o sim --top-module tb_top -Idv/top \
 	  $(wildcard dv/top/*.vlt) $(RTL) $(wildcard dv/top/*_pkg.sv) \
 	  $(filter-out %_pkg.sv,$(wildcard dv/top/*.sv))
 
@@ -185,19 +202,23 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 
 # MUTANTS
 # make mutants runs every row of mutants/table.csv against its unit test, and make mutants-top against
-# its top-level test. A unit build and run takes 10 to 80 s on two threads of a quiet machine, and
-# killed mutants mostly stop within seconds, so the unit runs stay in CI at under an hour of one
-# job's time for the whole table. A top-level run needs its own build of the whole testbench, 7
-# minutes on two threads of a quiet machine against 10 to 70 s for the test itself, which makes
-# about 10 hours of one job for the table. mutants-top therefore runs outside CI.
+# its top-level test, each row in its own copy of the tree. The unchanged unit sims are built first
+# and fill the compiler cache, so a unit row compiles only the C++ files that its changed line
+# reaches, about 15 s of CPU time per row with its test against 60 s for a unit build without the
+# cache. A changed line of the top level renumbers Verilator's temporaries all through the model,
+# so the cache does not help there, and a top-level row compiles at -O0, about 2 minutes of CPU time
+# against 12 at -Os. Its test then runs about six times slower, which costs seconds on the two tests
+# of the table. Every build runs one job, one row per core, because a build from the cache has
+# little to share out. mutants-top builds the whole testbench for every row and runs outside CI.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
-MUTANT_JOBS  ?= 4
-MUTANT_VJOBS ?= 2
-MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV)
+MUTANT_JOBS  ?= $(shell nproc)
+MUTANT_VJOBS ?= 1
+MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV) \
+                COMPILER_CACHE=$(COMPILER_CACHE)
 
 .PHONY: mutants-top mutants-equiv
 
-mutants: $(PYTHON)
+mutants: $(PYTHON) $(UNIT_SIMS)
 	$(MUTANT_ENV) mutants/run.sh
 
 mutants-top: $(PYTHON)
