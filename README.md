@@ -53,7 +53,11 @@ make -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
 It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Python 3 with `venv`, and
-a C++ compiler. `make` creates a Python virtual environment in `build/venv` with reedsolo and galois,
+a C++ compiler. Where ccache is installed, the unit and top-level simulations compile through it, with
+the cache in `build/ccache`, and `.ci/run` installs it. Mutant rows compile only what their changed line
+touches, after the unit simulations have filled the cache, and the top-level rows compile at `-O0`. The
+top-level testbench writes each chip output in every cycle where it changes with `+port_log=<file>`, so
+that two RTL versions can be compared cycle by cycle on the same stimulus. `make` creates a Python virtual environment in `build/venv` with reedsolo and galois,
 which check the link code.
 
 | Target | What it runs |
@@ -282,9 +286,10 @@ that is not run, with its reason.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
-- A CI run took 42 minutes on this 8-core machine beside a layout and the netlist tests, with 215 minutes
-  of CPU time, most of it in `make mutants`. On a machine with 2 cores it would come close to the
-  120-minute limit.
+- A CI run from a clean clone took 64 minutes on two cores of this machine (`taskset -c 0,1`) beside
+  layouts and other builds, with 123 minutes of CPU time, against 215 before the mutant builds shared a
+  compiler cache. `make test` and `make coverage` build and run every test on two models and take about 76
+  of those minutes, and `make mutants` about 36. It has not been measured on a quiet 2-core machine.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
   needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 8
