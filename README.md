@@ -57,8 +57,8 @@ a C++ compiler. Where ccache is installed, the unit and top-level simulations co
 the cache in `build/ccache`, and `.ci/run` installs it. Mutant rows compile only what their changed line
 touches, after the unit simulations have filled the cache, and the top-level rows compile at `-O0`. The
 top-level testbench writes each chip output in every cycle where it changes with `+port_log=<file>`, so
-that two RTL versions can be compared cycle by cycle on the same stimulus. `make` creates a Python virtual environment in `build/venv` with reedsolo and galois,
-which check the link code.
+that two RTL versions can be compared cycle by cycle on the same stimulus. `make` creates a Python
+virtual environment in `build/venv` with reedsolo and galois, which check the link code.
 
 | Target | What it runs |
 |---|---|
@@ -148,20 +148,20 @@ its own voter, with no net shared between the three paths.
 | Boundary nets that no unit layout bounds | 0 of 2,300 |
 | Run time and peak memory | 15 minutes of CPU in synthesis (22 minutes on a loaded machine), 7 minutes for the checks, 4.8 GB |
 
-`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts
-(600 ps input and 600 ps output delay). A unit run times the part of a boundary path in its own unit
-against the other unit's budget, so the run of the receiving unit bounds the whole path when the part in
-the driving unit is at most 600 ps, and the run of the driving unit bounds it when the part in the
-receiving unit is at most 600 ps. The check takes both parts at each load past the boundary, counts the
-delay of the cell that drives the net in the receiving part (the driving unit's run saw only the port
-load of the SDC), and fails on a net that meets neither budget. Where a path starts or ends in the glue of
-`plt_top`, the part in the unit must fit alone. This covers setup to data pins at both corners, before
-placement, with ideal clocks and no wire delay. It does not cover hold, the skew between the trees of two
-units, the wires between them, the input slew at the receiving unit, the resets or the asynchronous
-inputs. It also does not bound the layouts themselves: a unit layout holds the part that passed here only
-to its own budget of 1,800 ps, not to 600 ps. The loads without a timed path (the resets, 4 pins behind a
-constant and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0) are counted and not checked,
-and `busy_o`, which also feeds `plt_ctl`, is named as not checked.
+`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts (600
+ps input and 600 ps output delay). A unit run times the part of a boundary path in its own unit against
+the other unit's budget, so the run of the receiving unit bounds the whole path when the part in the
+driving unit is at most 600 ps, and the run of the driving unit bounds it when the part in the receiving
+unit is at most 600 ps. The check takes both parts at each load past the boundary, counts the delay of
+the cell that drives the net in the receiving part (the driving unit's run saw only the port load of the
+SDC), and fails on a net that meets neither budget. Where a path starts or ends in the glue of `plt_top`,
+the part in the unit must fit alone. This covers setup to data pins at both corners, before placement,
+with ideal clocks and no wire delay. It does not cover hold, the skew between the trees of two units, the
+wires between them, the input slew at the receiving unit, the resets or the asynchronous inputs. It also
+does not bound the layouts themselves: a unit layout holds the part that passed here only to its own
+budget of 1,800 ps, not to 600 ps. The loads without a timed path (the resets, 4 pins behind a constant
+and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0) are
+counted and not checked, and `busy_o`, which also feeds `plt_ctl`, is named as not checked.
 
 On the final RTL no boundary net is over. The worst part in a driving unit is 971 ps (`accept_room_o` of
 `plt_match` into `plt_trig`, 234 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
@@ -191,7 +191,7 @@ Hold is repaired to 0 ps, except in `plt_ctl`, which was laid out with 50 ps to 
 | `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_trig` | 25,158 | 3,642 | 267.5 | +666 / +34 | +1,122 / -41 | 0 | `make pnr PNR_UNIT=plt_trig` (missed twice) |
 | `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
-| `plt_mask` | 55,970 placed | 12,088 | 444.8 | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_mask` (stopped) |
+| `plt_mask` | 55,970 placed | 12,088 | 444.8 | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
 | `plt_match` | | | | | | | not laid out |
 
@@ -231,8 +231,8 @@ each. Area includes the RAM macros.
 
 `make gate-x` passes on the netlist of the final RTL from `make synth`. Started from unknown state in
 Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
-known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist before an earlier control
-fix it failed, because `cfg_data_o` was not low in reset.
+known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist
+before an earlier control fix it failed, because `cfg_data_o` was not low in reset.
 
 `make gate-test` passes on the same netlist. `smoke` runs its 5,158 cycles (12 hits, one accept and one
 frame) with no error. `random_traffic` runs 163,256 cycles with 8,822 hits, 13 accepts and 13 frames,
