@@ -283,6 +283,10 @@ that is not run, with its reason.
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
   (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
   `plt_trig` run did not time.
+- The top-level tests do not check the cycle of `irq_o`. With `irq_o` planted one cycle later than the
+  Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq` samples two
+  cycles after reading the status. A comparison of port logs against the unchanged RTL caught it in 23
+  tests.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
