@@ -283,10 +283,15 @@ that is not run, with its reason.
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
   (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
   `plt_trig` run did not time.
-- The top-level tests do not check the cycle of `irq_o`. With `irq_o` planted one cycle later than the
-  Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq` samples two
-  cycles after reading the status. A comparison of port logs against the unchanged RTL caught it in 23
-  tests.
+- The top-level tests on this main do not check the cycle of `irq_o`. With `irq_o` planted one cycle later
+  than the Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq`
+  samples two cycles after reading the status. A comparison of port logs against the unchanged RTL caught
+  it in 23 tests. A check of `irq_o` in every cycle against a model of `IRQ_STATUS` and `IRQ_ENABLE` has
+  been written and run, but not yet merged, and it finds the next item.
+- `IRQ_STATUS.hit_overflow` and `irq_o` come one cycle later than the Registers specification gives. A hit
+  dropped for a full buffer in its list-write cycle t sets the bit in t + 3 and raises `irq_o` in t + 4,
+  not t + 2 and t + 3 (`counters_hits` at seed 141, the 257th hit into an empty region, also
+  `buffer_full`, `derand_full` and `skip_sync`). The hit itself is counted and flagged as before.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
