@@ -113,7 +113,7 @@ requirements.
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
-| Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
+| Line and branch coverage of the RTL | 99.8 % (1,047 of 1,049 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 8 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
@@ -298,7 +298,9 @@ that is not run, with its reason.
 - A CI run from a clean clone took 64 minutes on two cores of this machine (`taskset -c 0,1`) beside
   layouts and other builds, with 123 minutes of CPU time, against 215 before the mutant builds shared a
   compiler cache. `make test` and `make coverage` build and run every test on two models and take about 76
-  of those minutes, and `make mutants` about 36. It has not been measured on a quiet 2-core machine.
+  of those minutes, and `make mutants` about 36. On all 8 cores of this machine, with little else
+  running, a clean clone of the final main (README aside) passed in 22 minutes with 155 minutes of CPU
+  time. It has not been measured on a quiet 2-core machine.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
   needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 8
