@@ -53,16 +53,10 @@ module plt_buf_formal
   );
 
   // TIME BASE
-  // The harness loads its own copy at the same edge as the buffer, so it sees the same time base.
+  // The buffer's own copy, as the harness reads the rest of its state.
   timebase_t tb_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tb_q <= '0;
-    end else begin
-      tb_q <= tb_next_i;
-    end
-  end
+  assign tb_q = u_buf.tb_q;
 
   // LISTS
   // The free list is list 0, bin slots follow, then hold entries. An idle hold entry counts as
