@@ -62,3 +62,10 @@ ifeq ($(PLT_TOP),plt_frame)
 export CORE_UTILIZATION  = 20
 export CORE_ASPECT_RATIO = 2
 endif
+
+# The detailed router of the last plt_buf layout left 19,146 violations after its first pass and
+# passed 22 GB in its second, so its cells are spread further than the target density of the
+# other units.
+ifeq ($(PLT_TOP),plt_buf)
+export PLACE_DENSITY = 0.45
+endif
