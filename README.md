@@ -53,8 +53,12 @@ make -j"$(nproc)" lint elab test formal mutants coverage
 ```
 
 It needs Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with bitwuzla, Python 3 with `venv`, and
-a C++ compiler. `make` creates a Python virtual environment in `build/venv` with reedsolo and galois,
-which check the link code.
+a C++ compiler. Where ccache is installed, the unit and top-level simulations compile through it, with
+the cache in `build/ccache`, and `.ci/run` installs it. Mutant rows compile only what their changed line
+touches, after the unit simulations have filled the cache, and the top-level rows compile at `-O0`. The
+top-level testbench writes each chip output in every cycle where it changes with `+port_log=<file>`, so
+that two RTL versions can be compared cycle by cycle on the same stimulus. `make` creates a Python
+virtual environment in `build/venv` with reedsolo and galois, which check the link code.
 
 | Target | What it runs |
 |---|---|
@@ -109,8 +113,8 @@ requirements.
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
-| Line and branch coverage of the RTL | 99.8 % (1,031 of 1,033 points), every cover property hit | `make coverage` |
-| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 7 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
+| Line and branch coverage of the RTL | 99.8 % (1,047 of 1,049 points), every cover property hit | `make coverage` |
+| Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 8 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
 | Mutants (105 one-line faults on 31 RTL files, 40 control, 40 data and 25 reset, `mutants/table.csv`, deliberate test bugs applied to copies) | 93 killed by the test named in their row, 10 proved equivalent (`make mutants-equiv`), 2 equivalent by reading (M58, M59); rows that do not build or whose lines are gone are in `mutants/removed.csv` | `make mutants` |
@@ -135,24 +139,37 @@ its own voter, with no net shared between the three paths.
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 644,942 |
-| Flops | 74,615 |
+| Cells | 637,836 |
+| Flops | 74,786 |
 | RAM macros | 19 |
-| Area | 94,059 um^2 |
-| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +769 ps / +1,547 ps |
+| Area | 92,975 um^2 |
+| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,567 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
-| Boundary nets over the unit port budgets | 444 of 2,283 (the target fails) |
-| Run time and peak memory | 20 minutes of CPU in synthesis (51 minutes on a loaded machine), 4 minutes for the checks, about 5 GB |
+| Boundary nets that no unit layout bounds | 0 of 2,300 |
+| Run time and peak memory | 15 minutes of CPU in synthesis (22 minutes on a loaded machine), 7 minutes for the checks, 4.8 GB |
 
-`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts. At
-the first pin past the boundary, the arrival must be at most the 600 ps input delay and the required time
-at least the period less the setup uncertainty and the 600 ps output delay. This covers setup to data
-pins at both corners, before placement, with ideal clocks and no wire delay. It does not cover hold, the
-skew between the trees of two units, the wires between them, the resets or the asynchronous inputs.
-On the final RTL, 444 nets are over, so `make synth` fails. The worst is from `plt_timebase` into
-`plt_match` (300 ps in the driving unit, 1,317 ps in the receiving one), because the time base passes
-through `plt_match` into `plt_buf`. The whole paths meet timing before placement, as the slack above
-shows, but the unit layouts do not bound them (see the known issues).
+`syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts (600
+ps input and 600 ps output delay). A unit run times the part of a boundary path in its own unit against
+the other unit's budget, so the run of the receiving unit bounds the whole path when the part in the
+driving unit is at most 600 ps, and the run of the driving unit bounds it when the part in the receiving
+unit is at most 600 ps. The check takes both parts at each load past the boundary, counts the delay of
+the cell that drives the net in the receiving part (the driving unit's run saw only the port load of the
+SDC), and fails on a net that meets neither budget. Where a path starts or ends in the glue of `plt_top`,
+the part in the unit must fit alone. This covers setup to data pins at both corners, before placement,
+with ideal clocks and no wire delay. It does not cover hold, the skew between the trees of two units, the
+wires between them, the input slew at the receiving unit, the resets or the asynchronous inputs. It also
+does not bound the layouts themselves: a unit layout holds the part that passed here only to its own
+budget of 1,800 ps, not to 600 ps. The loads without a timed path (the resets, 4 pins behind a constant
+and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0) are
+counted and not checked, and `busy_o`, which also feeds `plt_ctl`, is named as not checked.
+
+On the final RTL no boundary net is over. The worst part in a driving unit is 971 ps (`accept_room_o` of
+`plt_match` into `plt_trig`, 234 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
+from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
+time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
+Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
+`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests give the same chip outputs in every cycle on
+the RTL with and without the copies (port logs of `+port_log`, compared at the default seeds).
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
@@ -164,94 +181,130 @@ hold paths pessimistic there. `syn/sta.tcl` takes the setup and hold slack of ea
 the final database, the port clock latency from the clock-tree log and the rest from the flow's reports,
 and prints one row per unit.
 
+Hold is repaired to 0 ps, except in `plt_ctl`, which was laid out with 50 ps to spare
+(`HOLD_SLACK_MARGIN`). The rows are on the final RTL unless the make target column says otherwise.
+
 | Unit | Cells | Area (um^2) | Port clock latency (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
 |---|---|---|---|---|---|---|---|
-| `plt_timebase` | 383 | 51 | 86.0 | +1,250 / +46 | +1,500 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_timebase` | 394 | 51 | 87.6 | +624 / +47 | +938 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 121.4 | +1,103 / +36 | +1,155 / +17 | 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
 | `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped) |
+| `plt_trig` | 25,158 | 3,642 | 267.5 | +666 / +34 | +1,122 / -41 | 0 | `make pnr PNR_UNIT=plt_trig` (missed twice) |
+| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
+| `plt_mask` | 55,970 placed | 12,088 | 444.8 | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | `make pnr PNR_UNIT=plt_mask` (stopped) |
+| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
+| `plt_match` | | | | | | | not laid out |
 
-`plt_buf` is a miss at its first attempt under these constraints. The clock-tree step added 83 hold
-buffers and global routing 180 more, against 694 at the clock tree under the earlier constraints. After
-global routing (no overflow) the worst setup slack was -10.9 ps at WC, from `tb_i` through 23 cells of logic
-and fan-out buffers into the next pointers, 1,676 ps after the 600 ps input delay, and the worst hold
-slack +0.4 ps. The flow repairs no timing after global routing, so the layout would most likely have
-ended with a setup miss of that size. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB
-peak on 5 threads) and passed 22 GB in its second, so it was stopped to keep the machine, and with it
-this session, alive.
+Every unit that reaches the end of the flow has every net routed. `plt_trig` and `plt_frame` miss only
+hold at BC, each on an output port, and both by the pessimism of the port clock latency (design review
+P5). In `plt_trig` the tree reaches `throttled_o[248]`'s flop at BC in 109 ps, while the capture of the
+port is at 267.5 ps, the WC figure, and the path ends at -41 ps. Its first run, with 50 ps of hold margin,
+stopped in the clock-tree step at the resizer's buffer limit (5,123 hold buffers, design review P6); the
+second run added 81 hold buffers after the clock tree and 711 after global routing. In `plt_frame` the
+global-routing repair left the outputs at +0.3 ps, detailed routing took them to -42 ps
+(`derand_level_o`) and the derandomizer macro to -2.6 ps, and its second run, with the margin, stopped
+at the buffer limit after 1,049 hold buffers. The triplication check passes on the laid-out `plt_ctl`,
+with all 369 configuration bits kept apart. The `plt_timebase` row is on the final RTL, with the
+next-value port.
 
-`plt_frame` misses hold at BC. In its first run the global-routing repair left its outputs at +0.3 ps,
-and detailed routing took them to -42 ps (`derand_level_o`) and the derandomizer macro to -2.6 ps. The
-flow now repairs hold with 50 ps to spare (`HOLD_SLACK_MARGIN`), and with that the second run stopped in
-the clock-tree step when the resizer reached its buffer limit after 1,049 hold buffers. `plt_ctl` was laid
-out with the margin and passes, and the triplication check passes on it, with all 369 configuration
-bits kept apart. `plt_timebase` and `plt_cap` were laid out before the margin was set.
+`plt_mask` did not reach the end of the flow at its first attempt under these constraints. The clock-tree
+step added 2,413 hold buffers, most of them on the address inputs of the mask RAM macros (-99.7 ps before
+repair), and global routing 2,881 more. After global routing the worst setup slack over both corners was
++34.9 ps and the worst hold slack -1.3 ps. Detailed routing left 12,836 violations after its first pass
+(about 30 minutes on 4 threads) and was killed by the kernel for memory in its second, at 17.6 GB, while
+the netlist tests ran beside it.
 
-`plt_match`, `plt_mask` and `plt_trig` have not been laid out under these constraints. Under the earlier
-constraints (ports timed from the ideal clock edge, no uncertainty), `plt_trig` passed (25,497 cells,
-+706 / +55 ps at WC, +1,149 / +22 ps at BC, no DRC violation), `plt_mask` was stopped in detailed
-routing with 788 violations after its third pass, and `plt_match` was not laid out. Area includes the
-RAM macros. The `plt_timebase` row was laid out before `make synth` kept every unit, which does not change
-a unit run.
+`plt_buf` was last laid out before it kept its own copy of the time base. That run added 83 hold
+buffers at the clock tree and 180 at global routing, and after global routing (no overflow) the worst
+setup slack was -10.9 ps at WC, from `tb_i` through 23 cells into the next pointers, 1,676 ps after the
+600 ps input delay. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB peak
+on 5 threads) and passed 22 GB in its second, so it was stopped. With the copy, `plt_buf` synthesized
+alone has +1,762 ps at WC before placement from `tb_next_i`, +604 ps from `append_i` (through the slot
+select and the tail decode into the next pointers), +758 ps from `walk_req_i` and +1,124 ps between
+registers. The first layout lost about 590 ps on the `tb_i` path against that kind of figure, so
+`append_i` is the path at risk. `plt_match` (about 77,000 cells) has not been laid out. Synthesized alone
+with its copy, its worst slack at WC before placement is +841 ps (`accept_room_o`), +934 ps from
+`accept_i` and +1,302 ps between registers. Both need the machine to themselves for about three hours
+each. Area includes the RAM macros.
 
 ### Netlist tests
 
 `make gate-x` passes on the netlist of the final RTL from `make synth`. Started from unknown state in
 Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
-known, and they stay known for the 426 cycles checked (6 minutes). On a netlist before an earlier control
-fix it failed, because `cfg_data_o` was not low in reset.
+known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist
+before an earlier control fix it failed, because `cfg_data_o` was not low in reset.
 
 `make gate-test` passes on the same netlist. `smoke` runs its 5,158 cycles (12 hits, one accept and one
 frame) with no error. `random_traffic` runs 163,256 cycles with 8,822 hits, 13 accepts and 13 frames,
 and puts all 623 in-window hits in frames with no bin flagged. Both links decode with reedsolo. With
 copy 1 of configuration bit 368 upset at clock edge 1000 in a second `smoke` run, the copies disagree for
 one cycle, the only error is the one TMR correction that the counter check does not expect, and the link
-still decodes. The whole target took 22 minutes with `VJOBS=3` beside a layout.
+still decodes. The whole target took 25 minutes with `VJOBS=1` beside a layout.
 
 The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
 `plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
 As a hierarchical block it also passed on an earlier netlist, but needed 9.4 GB, because the first
 Verilator run keeps 3.5 GB while the blocks are built. The cell models are written by yosys from the
 Liberty files, and Verilator reads them faster than the stock models (98 s against 148 s for `plt_buf`).
-`make gate-cells` checks them against the stock models for all 73 cell types of the netlist, with every
+`make gate-cells` checks them against the stock models for all 69 cell types of the netlist, with every
 input combination of the combinational cells and 4,000 random steps of each flop, including the
-asynchronous set and reset of `DFFASRHQNx1`. All 7,281 checks agree.
+asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
 
 ## Known issues
 
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Release 1.0 is not reached. `plt_match`, `plt_mask` and `plt_trig` have not been laid out under the
-  current constraints, the `plt_buf` layout was stopped in detailed routing, and `plt_frame` misses
-  hold, as the section above says.
-- The unit port budgets do not compose. `make synth` fails its boundary check with 444 of 2,283 nets over
-  the 600 ps input and output budgets, the worst with 1,317 ps of logic past the `plt_timebase` port, and
-  three units pass paths through from one port to another (`plt_match` from the time base to `plt_buf`,
-  `plt_ctl` from `psel_i` to `plt_mask`). The whole paths meet timing before placement (+769 ps at WC), but
-  no unit layout bounds the part of a boundary path that lies in the other unit.
-- The `plt_buf` layout misses setup at its first attempt under the current constraints: -10.9 ps at WC
-  after global routing, from `tb_i` into the next pointers, and 19,146 router violations after the first
-  detailed-routing pass, where it was stopped at 22 GB (`make pnr PNR_UNIT=plt_buf`). Under the earlier
-  constraints it missed twice (-1 ps after global routing, 20,386 violations after the first pass).
-- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster, so output
-  hold paths are judged against a later capture than the assembled block would give, and the flow may add
-  hold buffers on them that the block does not need.
+- Release 1.0 is not reached. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
+  `plt_mask` layout did not reach the end of the flow, and `plt_trig` and `plt_frame` miss hold at BC, as
+  the section above says.
+- The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
+  under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
+  violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
+  the worst of both corners, and 5,294 hold buffers, most on the address inputs of its RAM macros.
+- `plt_trig` and `plt_frame` miss hold at BC twice under the current constraints (`make pnr
+  PNR_UNIT=plt_trig`, `make pnr PNR_UNIT=plt_frame`). `plt_trig` ends at -41 ps on `throttled_o[248]` with
+  every other figure met, after a first run that stopped at the resizer's buffer limit with 50 ps of hold
+  margin. `plt_frame` ends at -42 ps on `derand_level_o`, and its second run, with the margin, stopped at
+  the buffer limit too. Both misses are output ports judged at BC against the WC port clock latency.
+- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster (109 ps
+  against 267.5 ps in `plt_trig`), so output hold paths are judged against a later capture than the
+  assembled block would give, and the flow adds hold buffers on them that the block does not need.
+  Timing the outputs against a register clock pin of the unit (`-reference_pin`) would follow the tree in
+  each corner, but needs every unit laid out again.
+- The `plt_buf` layout missed setup at its first attempt under the current constraints, on the RTL before
+  its time base copy: -10.9 ps at WC after global routing, from `tb_i` into the next pointers, and 19,146
+  router violations after the first detailed-routing pass, where it was stopped at 22 GB. Under the
+  earlier constraints it missed twice (-1 ps after global routing, 20,386 violations after the first
+  pass). With the copy, `append_i` has the least slack before placement (+604 ps), about what `tb_i` had
+  before the layout that missed.
+- The boundary check of `make synth` reads the synthesized netlist. A unit layout holds the part of a
+  path that passed there only to its own budget of 1,800 ps, so the check does not bound the layouts. A
+  net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
+  (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
+  `plt_trig` run did not time.
+- The top-level tests on this main do not check the cycle of `irq_o`. With `irq_o` planted one cycle later
+  than the Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq`
+  samples two cycles after reading the status. A comparison of port logs against the unchanged RTL caught
+  it in 23 tests. A check of `irq_o` in every cycle against a model of `IRQ_STATUS` and `IRQ_ENABLE` has
+  been written and run, but not yet merged, and it finds the next item.
+- `IRQ_STATUS.hit_overflow` and `irq_o` come one cycle later than the Registers specification gives. A hit
+  dropped for a full buffer in its list-write cycle t sets the bit in t + 3 and raises `irq_o` in t + 4,
+  not t + 2 and t + 3 (`counters_hits` at seed 141, the 257th hit into an empty region, also
+  `buffer_full`, `derand_full` and `skip_sync`). The hit itself is counted and flagged as before.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
-- `plt_frame` misses hold at BC twice under the current constraints: -42 ps on `derand_level_o` after
-  detailed routing without a hold margin, and a stop at the resizer's buffer limit in the clock-tree step
-  with the 50 ps margin (`make pnr PNR_UNIT=plt_frame`). Its output hold at BC carries the pessimism of
-  the WC port clock latency.
-- A CI run took 42 minutes on this 8-core machine beside a layout and the netlist tests, with 215 minutes
-  of CPU time, most of it in `make mutants`. On a machine with 2 cores it would come close to the
-  120-minute limit.
+- A CI run from a clean clone took 64 minutes on two cores of this machine (`taskset -c 0,1`) beside
+  layouts and other builds, with 123 minutes of CPU time, against 215 before the mutant builds shared a
+  compiler cache. `make test` and `make coverage` build and run every test on two models and take about 76
+  of those minutes, and `make mutants` about 36. On all 8 cores of this machine, with little else
+  running, a clean clone of the final main (README aside) passed in 22 minutes with 155 minutes of CPU
+  time. It has not been measured on a quiet 2-core machine.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
-  needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 7
-  cycles and does not reach an empty free list (17 cycles or more) or a walk of a full list, and each
+  needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 8
+  cycles and does not reach an empty free list (18 cycles or more) or a walk of a full list, and each
   further step costs three to four times the last. The walker is cut free, so its reads, release timing
   and `expire_done` are checked only in simulation. The simulation twin (`make unit-proofs`) fails unless
   it reaches an empty free list, a full hold table, a time-out on a move and a release.
@@ -287,8 +340,9 @@ that is not run, with its reason.
   by at most 4 a cycle, so 0xFFFFFFFF takes at least 1.07 billion cycles, and a master accept due with
   no room, because the derandomizer would have to gain 512 words in about 635 cycles between the last
   coincidence and the first sync, which leaves the stimulus no margin.
-- The top-level and `unit-ctl` builds print three MULTIDRIVEN warnings for the configuration copy flops,
-  because the testbench injects upsets by forcing and releasing them.
+- The top-level and `unit-ctl` builds waive MULTIDRIVEN on the three configuration copy flops, because
+  Verilator counts the release of a forced flop as a second writer and the upset tests force them. In
+  those two builds the waiver would also hide a second writer in the RTL, which `make lint` still finds.
 - The matrix model adds no more cluster hits to a region once its waiting hits, plus half the age in
   cycles of the oldest of them, reach 160, so that every hit leaves the matrix within the 1 us the
   specification assumes. Without it, a cluster at the chip edge, or two clusters close in time in one
@@ -312,6 +366,6 @@ that is not run, with its reason.
   Only M36, M67 and the three rows of `plt_top` have been run against a top-level test.
 - `plt_sync` has one mutant, `plt_tmr_vote` one, and `plt_gf256` and `plt_ram_1p` two each, because no
   further line of theirs matches an operator of the fixed list. The RAM macro wrappers get none.
-- The `two_cycle_delay` assertion of `plt_sync` fails on a reset pulse that falls between two clock edges,
-  because it samples the reset only at the edges. The unit test of the synchronizers holds every reset
-  across an edge.
+- The `plt_rst_sync` assertions sample `rst_ni` at the clock edges, so they check nothing after a reset
+  pulse that falls between two edges. The unit test of the synchronizers (`make unit-sync`) checks such
+  pulses against its model.
