@@ -528,15 +528,17 @@ module plt_ctl
     source_d.census_overflow = status_i.census_log_overflow && !overflow_prev_q;
     source_d.skipped = events_i.skipped;
     source_d.busy = status_i.busy && !busy_prev_q;
-    source_d.hit_overflow = |events_i.hit_overflow;
     source_d.init_done = status_i.init_done && !init_done_prev_q;
   end
 
   // The disagreement of the copies is registered in plt_tmr_reg already, so tmr_error joins the
   // other sources at the source_q stage and sets its bit two cycles after the disagreement.
+  // The hit_overflow event comes from the registered append status of plt_buf and joins at the
+  // same stage, which sets its bit two cycles after the list write that dropped the hit.
   always_comb begin
     source_set = source_q;
     source_set.tmr = tmr_error;
+    source_set.hit_overflow = |events_i.hit_overflow;
   end
 
   always_comb begin

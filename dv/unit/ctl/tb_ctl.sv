@@ -7,6 +7,7 @@ module tb_ctl;
   localparam int unsigned MaxWaits = 64;
   localparam int unsigned CfgW = $bits(cfg_t);
   localparam int unsigned IrqBits = 8;
+  localparam logic [IrqBits-1:0] HitOverflowMask = 8'h40;  // IRQ_STATUS bit 6
   localparam longint CountMax = 64'h0000_0000_FFFF_FFFF;
   localparam longint HistoryCycles = 32;
   localparam int unsigned LogDepth = 16;
@@ -774,7 +775,9 @@ module tb_ctl;
     if (sticky_at.exists(t - 1)) begin
       sticky_at[t] = sticky_at[t-1] & ~(clear_at.exists(t - 1) ? clear_at[t-1] : '0);
     end
-    if (source_at.exists(t - 2)) sticky_at[t] |= source_at[t-2];
+    if (source_at.exists(t - 2)) sticky_at[t] |= source_at[t-2] & ~HitOverflowMask;
+    // hit_overflow arrives as the registered append status, one cycle after the drop
+    if (source_at.exists(t - 1)) sticky_at[t] |= source_at[t-1] & HitOverflowMask;
     // A glitch of voter 0 shows on cfg_o and on the interrupt enable for its cycle only.
     glitch_now = glitch_at.exists(t) ? cfg_t'(glitch_at[t][0]) : '0;
     enable_at[t] = cfg_visible.irq_enable ^ glitch_now.irq_enable;
