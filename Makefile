@@ -15,7 +15,7 @@ UNITS      := $(notdir $(wildcard dv/unit/*))
 VENV       := $(abspath $(BUILD))/venv
 PYTHON     := $(VENV)/bin/python
 
-.PHONY: all lint test elab unit top clean synth pnr mutants formal $(addprefix unit-,$(UNITS)) $(addprefix top-,$(TOP_TESTS))
+.PHONY: all lint test elab unit top clean synth pnr mutants formal $(addprefix unit-,$(UNITS))
 
 all: lint elab test
 
@@ -70,6 +70,8 @@ $(addprefix unit-,$(UNITS)): unit-%: $(BUILD)/unit/%/sim $(PYTHON)
 TOP_LIST  ?= dv/top/tests.txt
 TOP_TESTS := $(shell awk '!/^\#/ && NF {print $$1}' $(TOP_LIST) 2>/dev/null)
 test_args  = awk -v name=$(1) '$$1 == name {sub(/\#.*/, ""); $$1 = ""; print}' $(2)
+
+.PHONY: $(addprefix top-,$(TOP_TESTS))
 
 $(BUILD)/top/sim: $(RTL) $(wildcard rtl/*.svh dv/top/*.sv dv/top/*.svh dv/top/*.vlt)
 	@mkdir -p $(BUILD)/top
