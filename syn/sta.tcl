@@ -52,7 +52,8 @@ proc slack {corner min_max} {
 # CONFIGURATION TRIPLICATION
 # The D input of each copy must be driven, through buffers and inverters only, by a gate of the
 # voter instance of that copy, and the three paths must share no net. The width comes from the
-# elaborated design, so a bit that optimization removed counts as lost.
+# elaborated design in 1_1_yosys_canonicalize.rtlil, so a bit that optimization removed counts as
+# lost. The flops, gates and nets come from the loaded database.
 proc source_net {net} {
   set gates [lmap pin [$net getITerms] {expr {[$pin isOutputSignal] ? [$pin getInst] : [continue]}}]
   if {[llength $gates] != 1} {
@@ -158,6 +159,8 @@ proc port_latency {} {
 # resets and pins behind a constant, are counted and not checked. The netlist is linked flat, so a
 # net that leaves a unit and comes back into the same unit looks internal and is not checked. The
 # check covers the budgets, not the whole path, whose slack is in the row.
+
+# period, setup uncertainty and port budgets from 1_synth.sdc
 proc read_budgets {} {
   set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
   set budgets [dict create]
@@ -191,9 +194,9 @@ proc unit_of {inst} {
   return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
 }
 
-# Worst arrival and earliest required time at a pin in ps, over both corners and the paths that
-# end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no check a
-# required time of 1e30 s.
+# Worst arrival and earliest required time at a pin in ps from OpenSTA, over both corners and the
+# paths that end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no
+# check a required time of 1e30 s.
 proc pin_times {pin} {
   set arrival -1e30
   set required 1e30
