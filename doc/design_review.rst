@@ -1,11 +1,12 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second review of the plan, also by reading, added
-cases S1 to S6. Each fault below is given with its failing case, its severity, the fix now in the design,
-and the test or run that covers it. Test names are those of the top-level test list (``make top``)
-and of the unit tests (``make unit-<name>``).
+Before design work, the design plan was read against the Pallet-ROC interface specification, the Registers
+specification and the RAM macros of the ASAP7 platform, and concrete cases were worked through it. Only
+faults that a case could show are listed. A second reading of the plan added cases S1 to S6. Each fault
+below is given with its failing case, its severity, the fix in the design where there is one, and the
+test or run that covers it. Test names are those of the top-level test list (``make top``) and of the
+unit tests (``make unit-<name>``).
 
 First review
 ------------
