@@ -216,15 +216,20 @@ The new extraction path, which changes the architecture, was reviewed in the sam
        another on none.
      - high
      - The proof now shows that every entry is on exactly one list, with heads, tails, counts and ranks
-       consistent. It is bounded at 6 cycles from reset, and a cover task shows that the bound reaches a
-       hold move, a full hold table, a time-out and a release. Induction stayed undecided.
-     - ``make formal``, ``unit-proofs``
+       consistent, at 16 entries, 8 bins and 2 hold entries. It is bounded at 8 cycles from reset, and a
+       cover task shows that the bound reaches a full hold table, a time-out on a move and the release of
+       a held list. It does not reach an empty free list, which takes 18 cycles. The walker is cut free
+       apart from its release gating, so its reads and release timing are checked in simulation only.
+       Induction stayed undecided.
+     - ``make formal``, ``unit-proofs`` (which also reaches an empty free list)
    * - C9
      - No proof covered frame order across the trigger queue and the skip records.
      - medium
-     - A proof that each accept yields exactly one frame item in accept order, at 4 queue entries and 2
-       skip records, bounded at 24 cycles from reset and without sync. It also found C11.
-     - ``make formal``, ``unit-proofs``
+     - A proof that each accept yields exactly one frame item in accept order, with its own event number,
+       across syncs and vetoed ``accept_i`` edges, at 4 queue entries and 2 skip records. It is bounded at
+       24 cycles from reset, one short of the first frame after a vetoed edge, and at 26 cycles outside
+       CI. It also found C11.
+     - ``make formal``, ``make formal-long``, ``unit-proofs``
    * - C10
      - The RS multiplier cited a reference for a different basis.
      - low
@@ -282,11 +287,12 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - The fetch ends such a stream expired, so the bin is flagged truncated.
      - ``unit-match``
    * - X3
-     - A 300-hit cluster in the oldest bin at L = 100, W = 8 takes 529 cycles, because a region's stream
-       must be complete before the sorter drains it, so its bins still need hold entries.
+     - A 300-hit cluster in the oldest bin at L = 100, W = 8 takes 504 cycles from the accept to the last
+       body word, because a region's stream must be complete before the sorter drains it, so its bins
+       still need hold entries.
      - medium
      - None. The counting sort needs the whole stream, and the holds cover the case.
-     - ``unit-match``
+     - ``make top-extract_timing`` (prints the figure), ``unit-match``
    * - X4
      - An accept at bin 127 with L = 100 and W = 8 closes at once, and the body port stalls for 147 bins.
        The request for bin 23, prefetched at age 104 without the held flag, is taken in the tick into bin
