@@ -345,13 +345,19 @@ the new constraints. P5 is open.
      - Ports are timed against the virtual clock ``clk_ports``. After the clock tree is built, its source
        latency is set to the mean insertion delay of the unit's own tree at WC, and only then is timing
        repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
-     - ``make pnr PNR_UNIT=plt_buf``: 83 hold buffers after the clock tree, latency 392.8 ps
+     - ``make pnr PNR_UNIT=plt_ctl`` (port clock latency 226.0 ps), ``make pnr PNR_UNIT=plt_timebase``
+       (87.6 ps) and ``make pnr PNR_UNIT=plt_cap`` (121.4 ps), each with setup and hold met at WC and BC.
+       ``make pnr PNR_UNIT=plt_buf``, on the RTL before its time base copy, added 83 hold buffers after
+       the clock tree (392.8 ps).
    * - P2
      - No clock uncertainty was set, so every slack figure had no margin for jitter or for the tree of
        the assembled block.
      - medium
      - 100 ps setup and 20 ps hold uncertainty on both clocks.
-     - ``make pnr``, ``make synth``
+     - ``make synth``: worst setup slack +980 ps at WC and +1,567 ps at BC before placement. Its boundary
+       check reads the setup uncertainty of both clocks back and fails without it. The routed stage of
+       ``syn/sta.tcl`` in ``make pnr`` does not read the uncertainty back, and no stage reads the hold
+       uncertainty.
    * - P3
      - The unit runs give every port 600 ps input and 600 ps output delay, and no run bounds a boundary
        path whose part in the driving unit exceeds the receiving unit's input delay while its part in
