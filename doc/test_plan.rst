@@ -323,17 +323,18 @@ Running
 
 ``make top`` builds the testbench and runs every test of the list. A test passes when the simulation
 prints PASS and the link checker passes. The long run ``target1_long`` over 10 ms of chip time has a list
-of its own, which the README names. It takes about 14 minutes and is not part of the suite. The log of
-each test ends with a summary of the hits, frames, flags, link and counters, and ``+trace`` prints every
-accept and frame.
+of its own (``make top TOP_LIST=dv/top/long_tests.txt``). It takes about 14 minutes and is not part of the
+suite. The log of each test ends with a summary of the hits, frames, flags, link and counters, and
+``+trace`` prints every accept and frame.
 
 Results
 -------
 
 We ran ``make -k -j4 top`` on the design as it stood when this plan was first written. The tests added
-since then are listed with their figures in the README, section "Measured results". The suite takes about
-2.5 minutes on four cores once the testbench is built. In-window hits count every transferred hit whose bin lies
-in a window, once per frame, so overlapping windows count a hit twice.
+since then are not in the table below, and those that measure a target or a design figure give it in
+"Pallet-ROC digital periphery", section "Measured results". The suite takes about 2.5 minutes on four
+cores once the testbench is built. In-window hits count every transferred hit whose bin lies in a
+window, once per frame, so overlapping windows count a hit twice.
 
 =====================  ======  =========  ==================  ==============================================
 Test                   Result  Accepts    In-window hits in   Remarks
