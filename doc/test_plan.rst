@@ -379,7 +379,7 @@ Test                   Result  Accepts    In-window hits in   Remarks
                                                               free 23 times
 =====================  ======  =========  ==================  ==============================================
 
-Every test passes, and no disagreement between the design and the specification is open.
+Every test of that run passed.
 
 The target-1 runs in the suite are short. Each holds 900 to 2,800 in-window hits, which cannot resolve
 99.9% on its own. We therefore also ran ``target1_long``, which is ``target1_l100_w8`` with ``+seed=121
