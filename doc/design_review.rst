@@ -1,9 +1,8 @@
 Design review
 =============
 
-Before design work, the design plan was read against the Pallet-ROC interface specification, the Registers
-specification and the RAM macros of the ASAP7 platform, and concrete cases were worked through it. Only
-faults that a case could show are listed. A second reading of the plan added cases S1 to S6. Each fault
+The design plan was read before design work, with concrete cases worked through it, and only faults that
+a case could show are listed. A second reading of the plan added cases S1 to S6. Each fault
 below is given with its failing case, its severity, the fix in the design where there is one, and the
 test or run that covers it. Test names are those of the top-level test list (``make top``) and of the
 unit tests (``make unit-<name>``).
