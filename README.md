@@ -255,7 +255,7 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- Release 1.0 is not reached. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
+- The layouts are incomplete. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
   `plt_mask` layout did not reach the end of the flow, and `plt_trig` and `plt_frame` miss hold at BC, as
   the section above says.
 - The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
@@ -283,7 +283,7 @@ that is not run, with its reason.
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
   (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
   `plt_trig` run did not time.
-- The top-level tests on this main do not check the cycle of `irq_o`. With `irq_o` planted one cycle later
+- The top-level tests do not check the cycle of `irq_o`. With `irq_o` planted one cycle later
   than the Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq`
   samples two cycles after reading the status. A comparison of port logs against the unchanged RTL caught
   it in 23 tests. A check of `irq_o` in every cycle against a model of `IRQ_STATUS` and `IRQ_ENABLE` has
@@ -295,11 +295,11 @@ that is not run, with its reason.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
-- A CI run from a clean clone took 64 minutes on two cores of this machine (`taskset -c 0,1`) beside
+- A CI run from a clean clone took 64 minutes on two cores of an 8-core machine (`taskset -c 0,1`) beside
   layouts and other builds, with 123 minutes of CPU time, against 215 before the mutant builds shared a
   compiler cache. `make test` and `make coverage` build and run every test on two models and take about 76
-  of those minutes, and `make mutants` about 36. On all 8 cores of this machine, with little else
-  running, a clean clone of the final main (README aside) passed in 22 minutes with 155 minutes of CPU
+  of those minutes, and `make mutants` about 36. On all 8 cores, with little else
+  running, a clean clone (README aside) passed in 22 minutes with 155 minutes of CPU
   time. It has not been measured on a quiet 2-core machine.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
