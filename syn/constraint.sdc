@@ -7,8 +7,9 @@ create_clock -name clk -period $clk_period $clk_port
 # The ports of a unit run are timed against a virtual clock of the same period. In the assembled
 # block the unit on the far side of a port hangs on a tree as deep as this unit's own, so the
 # clock-tree step sets this clock's source latency to the insertion delay it has just built (see
-# cts.tcl). Ports timed from the ideal clk_i edge would look 400 ps early at WC and get hold
-# buffers for it. Before the tree exists both clocks are ideal and without latency.
+# cts.tcl), and the sign-off sets it again in each corner from the routed tree (see sta.tcl).
+# Ports timed from the ideal clk_i edge would look 400 ps early at WC and get hold buffers for it.
+# Before the tree exists both clocks are ideal and without latency.
 create_clock -name clk_ports -period $clk_period
 
 # Margin for jitter and the tree of the assembled block, on every clock.

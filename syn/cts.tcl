@@ -2,7 +2,9 @@
 # Runs after the clock tree is built, with the flow's own timing repair skipped, so that the
 # repair sees the port clock at the depth of the new tree. The latency is the mean clock arrival
 # at the register clock pins, at WC, which is the setup corner. At BC the tree is faster than
-# this figure, which leaves the output hold paths of a unit pessimistic there.
+# this figure, so the repair sees output hold pessimistic and input hold optimistic there. The
+# placement parasitics also put the tree later than the routed one does. The sign-off in sta.tcl
+# therefore measures the routed tree again and times each corner at its own figure.
 set sinks [all_registers -clock_pins]
 if {[llength $sinks] == 0} {
   error "no register clock pins to measure the tree on"

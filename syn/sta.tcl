@@ -36,14 +36,14 @@ proc metrics {name args} {
 
 # The flow gives the worst slack over both corners only. OpenSTA answers in seconds, and with
 # 1e30 when no path is timed, which must fail rather than pass as a huge slack.
-proc slack {corner min_max} {
+proc slack {corner min_max {signoff 1}} {
   set check [dict get {max setup min hold} $min_max]
   set ps [expr {[sta::worst_slack_scene $corner $min_max] * 1e12}]
   if {$ps > 1e6} {
     fail "no timed $check path at $corner"
     return ?
   }
-  if {$ps < 0} {
+  if {$signoff && $ps < 0} {
     fail "negative $check slack at $corner"
   }
   return [format %+.0f $ps]
@@ -102,7 +102,7 @@ proc check_triplication {prefix} {
 
 # PORT CLOCK LATENCY
 # cts.tcl prints the latency it gives clk_ports into the CTS log, and the final SDC must still
-# carry it, because the slack of every port path depends on it.
+# carry it, because the flow repaired timing and took the slack of 6_report.json at it.
 proc port_latency {} {
   set log [read_report $::env(LOG_DIR)/4_1_cts.log]
   set pattern {^port clock latency: ([0-9.]+) ps over \d+ clock pins$}
@@ -114,6 +114,62 @@ proc port_latency {} {
     fail "port clock latency $final ps in 6_final.sdc differs from $latency ps in the CTS log"
   }
   return $latency
+}
+
+# One SDC holds one latency for every corner, so the sign-off sets the latency of each corner
+# before it reports that corner. OpenSTA gives the arrival at a pin over all corners only, so the
+# arrival in one corner is read from report_arrival. Early and late arrivals are averaged apart,
+# so that a port path launches and captures on the same edge as a register of the far unit.
+proc tree_arrival {corner} {
+  set pins [all_registers -clock_pins]
+  sta::redirect_string_begin
+  set error [catch {
+    foreach pin $pins {
+      report_arrival -scene $corner -digits 3 $pin
+    }
+  } message]
+  set text [sta::redirect_string_end]
+  if {$error} {
+    fail "no clock arrival at $corner: $message"
+    return {? ?}
+  }
+
+  set found [regexp -all -inline -line {^\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+) f } $text]
+  set count [llength $pins]
+  if {$count == 0 || [llength $found] != 3 * $count} {
+    fail "found the clock arrival at $corner on [expr {[llength $found] / 3}] of $count clock pins"
+    return {? ?}
+  }
+  set early 0.0
+  set late 0.0
+  foreach {line min max} $found {
+    set early [expr {$early + $min}]
+    set late [expr {$late + $max}]
+  }
+  set early [expr {$early / $count}]
+  set late [expr {$late / $count}]
+  puts "port clock latency at $corner: early [format %.1f $early] ps, late [format %.1f $late] ps,\
+    mean clock arrival over $count register clock pins"
+  return [list $early $late]
+}
+
+# worst path of each check, overall, from the inputs and to the outputs
+proc worst_paths {corner} {
+  set filters [list {} [list -from [all_inputs -no_clocks]] [list -to [all_outputs]]]
+  foreach min_max {max min} {
+    set check [dict get {max setup min hold} $min_max]
+    foreach kind {any inputs outputs} filter $filters {
+      set ends [find_timing_paths -path_delay $min_max -scenes $corner -sort_by_slack {*}$filter]
+      if {[llength $ends] == 0} {
+        fail "no timed $check path from $kind at $corner"
+        continue
+      }
+      set end [lindex $ends 0]
+      puts [format "path %s %-5s %-7s %+6.0f ps %s -> %s" $corner $check $kind \
+        [get_property $end slack] [get_full_name [get_property $end startpoint]] \
+        [get_full_name [get_property $end endpoint]]]
+    }
+  }
 }
 
 # UNIT BOUNDARIES
@@ -424,11 +480,14 @@ if {$stage eq "route"} {
       [expr {round($stdcell_area + $macro_area)}]]
   }
 
-  # slack from OpenSTA on the routed database, checked against 6_report.json
-  lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
+  # slack at the latency of the CTS log, checked against 6_report.json
+  set cts_latency [port_latency]
+  set cts_slacks [list [slack WC max 0] [slack WC min 0] [slack BC max 0] [slack BC min 0]]
+  puts "slack at the CTS latency of $cts_latency ps, WC setup / hold, BC setup / hold:\
+    [join $cts_slacks { / }] ps"
   set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
-  foreach check {setup hold} worst $flow column {3 4} {
-    set pair [list [lindex $row $column] [lindex $row $column+2]]
+  foreach check {setup hold} worst $flow column {0 1} {
+    set pair [list [lindex $cts_slacks $column] [lindex $cts_slacks $column+2]]
     if {$worst eq "?" || "?" in $pair} {
       continue
     }
@@ -438,7 +497,22 @@ if {$stage eq "route"} {
     }
   }
 
-  lappend row [port_latency]
+  # sign-off slack, each corner at the latency of its own tree
+  set latencies {}
+  foreach corner {WC BC} {
+    lassign [tree_arrival $corner] early late
+    if {$late eq "?"} {
+      lappend row ? ?
+      lappend latencies ?
+      continue
+    }
+    set_clock_latency -source -early $early [get_clocks clk_ports]
+    set_clock_latency -source -late $late [get_clocks clk_ports]
+    lappend row [slack $corner max] [slack $corner min]
+    lappend latencies [format %.1f $late]
+    worst_paths $corner
+  }
+  lappend row [join $latencies /]
 
   # DRC from 5_2_route.json, unrouted nets from the database
   set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
@@ -464,9 +538,9 @@ if {$stage ni {synth route}} {
 } elseif {$design in {plt_top plt_ctl}} {
   check_triplication [dict get {plt_top u_ctl/u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
-set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %8s %5s %9s %s}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %12s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
-  "BC hold" "port lat" DRC unrouted result]"
+  "BC hold" "WC/BC lat" DRC unrouted result]"
 puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
