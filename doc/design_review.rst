@@ -324,7 +324,7 @@ Review of the sign-off constraints and test hooks
 The layout constraints were read against the assembled block, and the product RTL against what is
 synthesized. Rows P1 and P2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Rows P3 and P4
 are findings of the boundary check that the fix of P1 made possible, and P5 and P6 of the layouts under
-the new constraints. P5 is open.
+the new constraints.
 
 .. list-table::
    :header-rows: 1
@@ -387,10 +387,12 @@ the new constraints. P5 is open.
        would give. ``plt_trig`` ends at -41 ps of hold at BC on ``throttled_o[248]`` and ``plt_frame`` at
        -42 ps on ``derand_level_o``, with every other figure met.
      - medium
-     - Open. Time the outputs against the clock pin of a register near the mean arrival
-       (``set_output_delay -reference_pin``), so that the capture follows the unit's own tree in each
-       corner, and lay out every unit again.
-     - ``make pnr PNR_UNIT=plt_trig`` (fails at BC hold)
+     - The sign-off in ``syn/sta.tcl`` measures the routed tree again and times each corner with the
+       mean early and late clock arrival of that corner at the register clock pins as the latency of
+       ``clk_ports``. The input hold paths at BC, which the single figure made optimistic by 48 to 182 ps,
+       are then timed too. The flow still repairs against the figure of the clock-tree step.
+     - ``make pnr PNR_UNIT=plt_trig``, results step on the final database: BC hold +2 ps, the output
+       misses gone (``throttled_o[248]`` at +107 ps)
    * - P6
      - With 50 ps of hold margin, ``plt_trig`` needed over 5,000 buffers to lift its 3,268 direct
        flop-to-flop and output hold paths by 10 ps, and the resizer stopped at its buffer limit in the
