@@ -49,6 +49,122 @@ proc slack {corner min_max {signoff 1}} {
   return [format %+.0f $ps]
 }
 
+# CONSTRAINTS
+# Floors of the project, read back from the SDC that the stage loaded. The uncertainty may be
+# raised above its floor. The port delays are the unit budgets that the boundary check relies
+# on, so they must be exact.
+set max_period 2500
+set uncertainty_floors {setup 100 hold 20}
+set port_budgets {max 600 min 50}
+
+# inputs cut at their synchronizers by constraint.sdc
+set async_names {
+  plt_top      {rst_ni col_or_i* layer_or_i* accept_i sync_i ext_busy_i}
+  plt_trig     {col_or_i* layer_or_i* accept_i ext_busy_i}
+  plt_timebase {sync_i}
+}
+
+proc async_inputs {} {
+  set ports [lmap port [all_inputs -no_clocks] {get_full_name $port}]
+  set cut {}
+  if {[dict exists $::async_names $::design]} {
+    foreach pattern [dict get $::async_names $::design] {
+      set matched [lsearch -all -inline -glob $ports $pattern]
+      if {[llength $matched] == 0} {
+        fail "no input matches the asynchronous input $pattern"
+      }
+      lappend cut {*}$matched
+    }
+  }
+  return [lsort -unique $cut]
+}
+
+# Returns the period and the setup uncertainty, each "?" unless both clocks agree, because a unit
+# run captures its outputs on clk_ports and its inputs on clk.
+proc check_constraints {name} {
+  set sdc [string map [list "\\\n" ""] [read_report $::env(RESULTS_DIR)/$name]]
+  set result {}
+  foreach key {period setup hold} {
+    set values {}
+    foreach clock {clk clk_ports} {
+      if {$key eq "period"} {
+        set pattern "^create_clock -name $clock -period (\[0-9.\]+)"
+        set value [figure $sdc $pattern "the period of $clock"]
+        set over [expr {$value ne "?" && $value > $::max_period}]
+        set what period
+        set limit "above $::max_period ps"
+      } else {
+        set value [figure $sdc "^set_clock_uncertainty -$key (\[0-9.\]+) $clock$" \
+          "the $key uncertainty of $clock"]
+        set floor [dict get $::uncertainty_floors $key]
+        set over [expr {$value ne "?" && $value < $floor}]
+        set what "$key uncertainty"
+        set limit "below $floor ps"
+      }
+      if {$over} {
+        fail "the $what of $clock in $name is $value ps, $limit"
+      }
+      lappend values $value
+    }
+    lassign $values value other
+    if {$key ne "hold" && "?" ni $values && $value != $other} {
+      fail "the $what of clk_ports, $other ps, differs from $value ps of clk"
+      set value ?
+    }
+    dict set result $key [expr {"?" in $values ? "?" : $value}]
+  }
+
+  # port delays, one of each kind on clk_ports for every port but the clock
+  set pattern {^set_(input|output)_delay ([0-9.]+) -clock \[get_clocks \{clk_ports\}\] -(min|max) }
+  append pattern {-add_delay \[get_ports \{([^\}]+)\}\]$}
+  set delays [dict create]
+  foreach {line kind value min_max port} [regexp -all -inline -line $pattern $sdc] {
+    dict lappend delays "$kind $min_max $port" $value
+  }
+  set wrong [expr {[regexp -all -line {^set_(input|output)_delay } $sdc] \
+    - [llength [concat {*}[dict values $delays]]]}]
+  foreach kind {input output} ports [list [all_inputs -no_clocks] [all_outputs]] {
+    foreach port $ports {
+      dict for {min_max budget} $::port_budgets {
+        set key "$kind $min_max [get_full_name $port]"
+        if {![dict exists $delays $key] || [dict get $delays $key] != $budget} {
+          incr wrong
+        }
+      }
+    }
+  }
+  if {$wrong > 0} {
+    fail "$wrong port delays in $name missing, doubled, on another clock or off their budgets"
+  }
+
+  # the asynchronous cuts and no other exception
+  set cuts {}
+  foreach line [regexp -all -inline -line {^set_false_path.*$} $sdc] {
+    set rest [regsub -all {\[get_ports \{[^\}]+\}\]|\s} $line {}]
+    if {$rest ni {set_false_path-from set_false_path-from[list]}} {
+      fail "a timing exception other than a cut from ports in $name: [string range $line 0 60]"
+    }
+    foreach {match port} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $line] {
+      lappend cuts $port
+    }
+  }
+  set missing [lmap port $::cut_inputs {expr {$port in $cuts ? [continue] : $port}}]
+  set extra [lmap port [lsort -unique $cuts] {expr {$port in $::cut_inputs ? [continue] : $port}}]
+  if {[llength $missing] + [llength $extra] > 0} {
+    fail "$name leaves [llength $missing] asynchronous inputs uncut and cuts [llength $extra]\
+      other inputs: [join [lrange [concat $missing $extra] 0 4] {, }]"
+  }
+  set pattern {^(set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing}
+  append pattern {|set_case_analysis|set_clock_groups)\M}
+  foreach {line command} [regexp -all -inline -line $pattern $sdc] {
+    fail "$command in $name"
+  }
+  puts "constraints of $name: period [dict get $result period] ps, setup / hold uncertainty\
+    [dict get $result setup] / [dict get $result hold] ps, port delays\
+    [join [dict values $::port_budgets] { / }] ps, [llength $::cut_inputs] asynchronous inputs cut"
+  return $result
+}
+
 # CONFIGURATION TRIPLICATION
 # The D input of each copy must be driven, through buffers and inverters only, by a gate of the
 # voter instance of that copy, and the three paths must share no net. The width comes from the
@@ -216,36 +332,6 @@ proc worst_paths {corner} {
 # net that leaves a unit and comes back into the same unit looks internal and is not checked. The
 # check covers the budgets, not the whole path, whose slack is in the row.
 
-# period, setup uncertainty and port budgets from 1_synth.sdc
-proc read_budgets {} {
-  set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
-  set budgets [dict create]
-
-  # A unit run captures its outputs on clk_ports and its inputs on clk, so both clocks must have
-  # the same period and setup uncertainty for one T - U to stand for both runs.
-  foreach key {period uncertainty} name {period "setup uncertainty"} format {
-      {^create_clock -name %s -period ([0-9.]+)} {^set_clock_uncertainty -setup ([0-9.]+) %s$}} {
-    set values [lmap clock {clk clk_ports} {
-      figure $sdc [format $format $clock] "the $name of $clock"}]
-    if {"?" ni $values && [lindex $values 0] != [lindex $values 1]} {
-      fail "the $name of clk_ports, [lindex $values 1] ps, differs from [lindex $values 0] ps of clk"
-      set values ?
-    }
-    dict set budgets $key [lindex $values 0]
-  }
-  foreach {key command} {input set_input_delay output set_output_delay} {
-    set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
-    set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
-      set value}]]
-    if {[llength $values] != 1} {
-      fail "found [llength $values] different $command values on clk_ports instead of one"
-      set values ?
-    }
-    dict set budgets $key $values
-  }
-  return $budgets
-}
-
 proc unit_of {inst} {
   return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
 }
@@ -295,12 +381,15 @@ proc driver_delay {iterm} {
   return [expr {[llength $delays] ? [tcl::mathfunc::max 0 {*}$delays] : "?"}]
 }
 
-proc check_boundaries {} {
-  set budgets [read_budgets]
-  if {"?" in [dict values $budgets]} {
+proc check_boundaries {constraints} {
+  set period [dict get $constraints period]
+  set uncertainty [dict get $constraints setup]
+  if {"?" in [list $period $uncertainty]} {
+    fail "no boundary check without the period and setup uncertainty"
     return
   }
-  dict with budgets {}
+  set input [dict get $::port_budgets max]
+  set output $input
   sta::find_requireds
 
   # every load pin in another group than the driver of its net
@@ -450,6 +539,8 @@ proc check_boundaries {} {
 if {$stage eq "synth"} {
   load_design 1_synth.odb 1_synth.sdc
   sta::set_recovery_removal_checks_enabled 0
+  set cut_inputs [async_inputs]
+  set constraints [check_constraints 1_synth.sdc]
 
   # cells and area from synth_stat.txt
   set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
@@ -463,7 +554,7 @@ if {$stage eq "synth"} {
   set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
     [slack BC max] - - - -]
 
-  check_boundaries
+  check_boundaries $constraints
 }
 
 # ROUTED LAYOUT
@@ -471,6 +562,8 @@ if {$stage eq "route"} {
   load_design 6_final.odb 6_final.sdc
   read_spef $::env(RESULTS_DIR)/6_final.spef
   set_propagated_clock [all_clocks]
+  set cut_inputs [async_inputs]
+  check_constraints 6_final.sdc
 
   # cells, macros and area from 6_report.json
   set figures [metrics 6_report.json finish__design__instance__count__stdcell \
