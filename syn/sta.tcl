@@ -165,6 +165,88 @@ proc check_constraints {name} {
   return $result
 }
 
+# UNTIMED ENDPOINTS
+# check_setup may report only unconstrained endpoints, and of those only the data pins of flops
+# fed by nothing but the cut asynchronous inputs, which are the first synchronizer flops, and
+# pins behind a constant. Both are counted, anything else fails.
+proc checked_by {pin roles} {
+  foreach edge [get_timing_edges -to $pin] {
+    if {[$edge role] in $roles} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# A pin is behind a constant when OpenSTA holds it constant or a constant disables every arc
+# out of it, as at a gate whose other input is held.
+proc constant {pin} {
+  if {[sta::pin_sim_logic_value $pin] in {0 1}} {
+    return 1
+  }
+  set edges [get_timing_edges -from $pin]
+  foreach edge $edges {
+    if {![$edge is_disabled_constant]} {
+      return 0
+    }
+  }
+  return [expr {[llength $edges] > 0}]
+}
+
+proc check_untimed {} {
+  sta::redirect_string_begin
+  set error [catch {check_setup -verbose} message]
+  set text [sta::redirect_string_end]
+  if {$error} {
+    fail "check_setup did not run: $message"
+    return
+  }
+
+  # findings, each a heading with its pins
+  set heading "check_setup output without heading"
+  set findings [dict create]
+  foreach line [split $text \n] {
+    if {[string match "  *" $line]} {
+      dict lappend findings $heading [string trim $line]
+    } elseif {[string trim $line] ne ""} {
+      set heading $line
+      dict set findings $heading {}
+    }
+  }
+
+  set counts {synchronizer 0 constant 0}
+  set others {}
+  dict for {heading names} $findings {
+    set pattern {^Warning: There (?:is|are) (\d+) unconstrained endpoints?\.$}
+    if {![regexp $pattern $heading -> count] || $count != [llength $names]} {
+      fail "check_setup: $heading"
+      continue
+    }
+    foreach name $names {
+      set pin [sta::find_pin $name]
+      set starts [lmap start [get_fanin -to $pin -startpoints_only -flat] {get_full_name $start}]
+      set behind_cut [expr {[llength $starts] > 0 && [checked_by $pin setup]}]
+      foreach start $starts {
+        set behind_cut [expr {$behind_cut && $start in $::cut_inputs}]
+      }
+      if {[constant $pin]} {
+        dict incr counts constant
+      } elseif {$behind_cut} {
+        dict incr counts synchronizer
+      } else {
+        lappend others $name
+      }
+    }
+  }
+  if {[llength $others] > 0} {
+    fail "[llength $others] unconstrained endpoints neither behind a cut input nor constant:\
+      [join [lrange $others 0 4] {, }]"
+  }
+  puts "check_setup: unconstrained endpoints behind the cut asynchronous inputs\
+    [dict get $counts synchronizer], behind a constant [dict get $counts constant], other\
+    [llength $others]"
+}
+
 # CONFIGURATION TRIPLICATION
 # The D input of each copy must be driven, through buffers and inverters only, by a gate of the
 # voter instance of that copy, and the three paths must share no net. The width comes from the
@@ -541,6 +623,7 @@ if {$stage eq "synth"} {
   sta::set_recovery_removal_checks_enabled 0
   set cut_inputs [async_inputs]
   set constraints [check_constraints 1_synth.sdc]
+  check_untimed
 
   # cells and area from synth_stat.txt
   set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
@@ -564,6 +647,7 @@ if {$stage eq "route"} {
   set_propagated_clock [all_clocks]
   set cut_inputs [async_inputs]
   check_constraints 6_final.sdc
+  check_untimed
 
   # cells, macros and area from 6_report.json
   set figures [metrics 6_report.json finish__design__instance__count__stdcell \
