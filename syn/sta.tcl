@@ -409,10 +409,13 @@ proc worst_paths {corner} {
 # the part that passed here stays within its budget there, and a unit layout holds that part only
 # to T - U less the delay of its own port. It does not cover hold, the skew between the trees of
 # two units, the wire between them, the input slew at the receiving unit (its run assumes the
-# driving cell of the SDC), the resets or the asynchronous inputs. Loads without a timed path, the
-# resets and pins behind a constant, are counted and not checked. The netlist is linked flat, so a
+# driving cell of the SDC), the resets or the asynchronous inputs. The netlist is linked flat, so a
 # net that leaves a unit and comes back into the same unit looks internal and is not checked. The
 # check covers the budgets, not the whole path, whose slack is in the row.
+#
+# A boundary load without a timed path is counted when it is an asynchronous set or reset, whose
+# recovery and removal are not timed before placement, or when it is behind a constant. Any other
+# such load is a data pin that has lost its timing and fails.
 
 proc unit_of {inst} {
   return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
@@ -507,7 +510,11 @@ proc check_boundaries {constraints} {
       }
       set times [pin_times $pin]
       if {$times eq ""} {
-        dict incr untimed "[[[$iterm getInst] getMaster] getName]/[[$iterm getMTerm] getName]"
+        set load [sta::find_pin $pin]
+        set kind [expr {[checked_by $load {recovery removal}] ? "reset" \
+          : [constant $load] ? "constant" : "data"}]
+        set cell [[[$iterm getInst] getMaster] getName]
+        dict incr untimed [list $kind $cell/[[$iterm getMTerm] getName]]
         continue
       }
       if {$delay eq ""} {
@@ -577,9 +584,16 @@ proc check_boundaries {constraints} {
     puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
       {*}$parts]"
   }
-  set untimed [lmap {name number} $untimed {expr {"$number on $name"}}]
-  puts "boundary loads without a timed path, not checked:\
-    [expr {[llength $untimed] ? [join $untimed {, }] : "none"}]"
+  set titles {reset "asynchronous set or reset" constant "behind a constant" data other}
+  dict for {kind title} $titles {
+    set loads [lmap {key number} $untimed {
+      expr {[lindex $key 0] eq $kind ? "$number on [lindex $key 1]" : [continue]}}]
+    puts "boundary loads without a timed path, $title:\
+      [expr {[llength $loads] ? [join $loads {, }] : "none"}]"
+  }
+  if {[llength $loads] > 0} {
+    fail "boundary loads without a timed path, neither resets nor constant: [join $loads {, }]"
+  }
   puts "chip ports on a net of one unit, left to its run: $port_nets, on a net shared with another\
     group, not checked: [expr {[llength $shared_ports] ? [join $shared_ports {, }] : "none"}]"
 
