@@ -416,6 +416,23 @@ proc worst_paths {corner} {
 # A boundary load without a timed path is counted when it is an asynchronous set or reset, whose
 # recovery and removal are not timed before placement, or when it is behind a constant. Any other
 # such load is a data pin that has lost its timing and fails.
+#
+# Every instance in the design of a module in PLT_KEEP_MODULES must be a group with cells,
+# because a unit that hierarchy.tcl could not keep would be flattened into the glue.
+
+# instance names of the kept modules in the top module of 1_1_yosys_canonicalize.rtlil
+proc kept_units {} {
+  set rtlil [read_report $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
+  set start [string first "\nmodule \\$::design\n" $rtlil]
+  set body [string range $rtlil $start [string first "\nend\n" $rtlil $start]]
+  set units {}
+  foreach {line module inst} [regexp -all -inline -line {^  cell \\(\S+) \\(\S+)$} $body] {
+    if {[lindex [split $module \$] 0] in $::env(PLT_KEEP_MODULES)} {
+      lappend units $inst
+    }
+  }
+  return $units
+}
 
 proc unit_of {inst} {
   return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
@@ -476,6 +493,20 @@ proc check_boundaries {constraints} {
   set input [dict get $::port_budgets max]
   set output $input
   sta::find_requireds
+
+  # kept units, each with cells
+  set cells [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    dict incr cells [unit_of $inst]
+  }
+  set units [kept_units]
+  set missing [lmap unit $units {expr {[dict exists $cells $unit] ? [continue] : $unit}}]
+  puts "kept units with cells: [expr {[llength $units] - [llength $missing]}] of [llength $units]"
+  if {[llength $units] == 0} {
+    fail "no instance of a kept module in $::design"
+  } elseif {[llength $missing] > 0} {
+    fail "kept units without cells, flattened into the glue: [join $missing {, }]"
+  }
 
   # every load pin in another group than the driver of its net
   set nets 0
