@@ -267,10 +267,17 @@ proc check_triplication {prefix} {
   set width [figure $rtlil {^  wire width (\d+) \\copy0_q$} "the width of copy0_q"]
   set pattern "^${prefix}copy(\[012\])_q\\\\?\\\[(\\d+)\\\\?\\\]"
   set flops [dict create]
+  set doubled 0
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isSequential] && [regexp $pattern [$inst getName] -> copy bit]} {
+      if {[dict exists $flops $bit $copy]} {
+        incr doubled
+      }
       dict set flops $bit $copy $inst
     }
+  }
+  if {$doubled > 0} {
+    fail "$doubled configuration flops repeat the bit and copy of another flop"
   }
 
   set lost 0
@@ -280,6 +287,7 @@ proc check_triplication {prefix} {
     set nets {}
     dict for {copy flop} $copies {
       set net [[$flop findITerm D] getNet]
+      set gate ""
       while {$net ne "NULL"} {
         lappend nets $net
         lassign [source_net $net] net gate
