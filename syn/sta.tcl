@@ -312,13 +312,16 @@ proc check_triplication {prefix} {
 # carry it, because the flow repaired timing and took the slack of 6_report.json at it.
 proc port_latency {} {
   set log [read_report $::env(LOG_DIR)/4_1_cts.log]
-  set pattern {^port clock latency: ([0-9.]+) ps over \d+ clock pins$}
+  set pattern {^port clock latency: (-?[0-9.]+) ps over \d+ clock pins$}
   set latency [figure $log $pattern "the port clock latency in the CTS log"]
   set sdc [read_report $::env(RESULTS_DIR)/6_final.sdc]
-  set pattern {^set_clock_latency -source ([0-9.]+) \[get_clocks \{clk_ports\}\]$}
+  set pattern {^set_clock_latency -source (-?[0-9.]+) \[get_clocks \{clk_ports\}\]$}
   set final [figure $sdc $pattern "the port clock latency in 6_final.sdc"]
   if {"?" ni [list $latency $final] && abs($latency - $final) > 0.05} {
     fail "port clock latency $final ps in 6_final.sdc differs from $latency ps in the CTS log"
+  }
+  if {$latency ne "?" && $latency <= 0} {
+    fail "port clock latency $latency ps in the CTS log"
   }
   return $latency
 }
@@ -355,6 +358,10 @@ proc tree_arrival {corner} {
   }
   set early [expr {$early / $count}]
   set late [expr {$late / $count}]
+  if {min($early, $late) <= 0} {
+    fail "port clock latency at $corner of [format %.1f $early] / [format %.1f $late] ps"
+    return {? ?}
+  }
   puts "port clock latency at $corner: early [format %.1f $early] ps, late [format %.1f $late] ps,\
     mean clock arrival over $count register clock pins"
   return [list $early $late]
