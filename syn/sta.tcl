@@ -675,6 +675,81 @@ proc check_boundaries {constraints} {
   }
 }
 
+# ROUTING
+# The router's count of DRC violations in 5_2_route.json must match the list in 5_route_drc.rpt,
+# and the power grid must be connected as 6_report.log says. Opens are read from the parasitics
+# that OpenRCX extracted from this database into 6_final.spef. OpenSTA walks the resistors from
+# each driver and reports the loads it cannot reach, and the drivers without parasitics, which
+# pass only where the net has no load (an unused input or a dummy load of the clock tree). This
+# finds a wire that misses a pin or falls apart between pins, as the extraction joins the shapes.
+# It cannot find an open that the extraction bridges, nor a short, which the DRC count covers. Nets
+# without any wire are counted from the database as well.
+proc check_routing {} {
+  set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
+  set listed [regexp -all -line {^violation type: } \
+    [read_report $::env(REPORTS_DIR)/5_route_drc.rpt]]
+  if {$drc ne "?" && $listed != $drc} {
+    fail "5_route_drc.rpt lists $listed violations, 5_2_route.json counts $drc"
+  }
+  set log [read_report $::env(LOG_DIR)/6_report.log]
+  foreach net {VDD VSS} {
+    figure $log "^\\\[INFO PSM-0040\\\] All shapes on net ($net) are connected\\.$" \
+      "the connected $net grid in 6_report.log"
+  }
+
+  sta::redirect_string_begin
+  report_parasitic_annotation -report_unannotated
+  set text [sta::redirect_string_end]
+  set counts [dict create]
+  set opens {}
+  set unloaded 0
+  set kind ""
+  set pattern {^Found (\d+) (unannotated|partially unannotated) drivers\.$}
+  foreach line [split $text \n] {
+    if {[regexp $pattern $line -> count kind]} {
+      dict set counts $kind $count
+    } elseif {[regexp {^ (\S+)$} $line -> name]} {
+      set pins [[sta::find_pin $name] connected_pin_iterator]
+      set terminals 0
+      while {[$pins has_next]} {
+        $pins next
+        incr terminals
+      }
+      $pins finish
+      if {$kind eq "unannotated" && $terminals == 1} {
+        incr unloaded
+      } else {
+        lappend opens $name
+      }
+    }
+  }
+  if {[dict size $counts] != 2
+      || [tcl::mathop::+ {*}[dict values $counts]] != $unloaded + [llength $opens]} {
+    fail "report_parasitic_annotation gave no figures that add up"
+    return {? ? ?}
+  }
+  if {[llength $opens] > 0} {
+    fail "[llength $opens] drivers whose extracted wire misses a load:\
+      [join [lrange $opens 0 4] {, }]"
+  }
+  puts "drivers whose extracted wire misses a load: [llength $opens], unloaded drivers without\
+    parasitics: $unloaded"
+
+  set unrouted 0
+  foreach net [[ord::get_db_block] getNets] {
+    if {[$net getSigType] ni {POWER GROUND} && [$net getWire] eq "NULL"
+        && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
+      incr unrouted
+    }
+  }
+  foreach count [list $drc $unrouted] what {"router DRC violations" "unrouted nets"} {
+    if {$count ne "?" && $count > 0} {
+      fail "$count $what"
+    }
+  }
+  return [list $drc [llength $opens] $unrouted]
+}
+
 # SYNTHESIZED NETLIST
 # Hold is left to the layout, which repairs it after the clock tree is built, and resets are
 # unbuffered before placement, so only setup to data pins is timed here.
@@ -695,7 +770,7 @@ if {$stage eq "synth"} {
   set macros [llength [lsearch -all [lmap inst [[ord::get_db_block] getInsts] {
     [$inst getMaster] isBlock}] 1]]
   set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
-    [slack BC max] - - - -]
+    [slack BC max] - - - - -]
 
   check_boundaries $constraints
 }
@@ -754,33 +829,20 @@ if {$stage eq "route"} {
   }
   lappend row [join $latencies /]
 
-  # DRC from 5_2_route.json, unrouted nets from the database
-  set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
-  set unrouted 0
-  foreach net [[ord::get_db_block] getNets] {
-    if {[$net getSigType] ni {POWER GROUND} && [$net getWire] eq "NULL"
-        && [llength [$net getITerms]] + [llength [$net getBTerms]] > 1} {
-      incr unrouted
-    }
-  }
-  foreach count [list $drc $unrouted] what {"router DRC violations" "unrouted nets"} {
-    if {$count ne "?" && $count > 0} {
-      fail "$count $what"
-    }
-  }
-  lappend row $drc $unrouted
+  # DRC, opens and unrouted nets
+  lappend row {*}[check_routing]
 }
 
 # RESULTS ROW
 if {$stage ni {synth route}} {
   fail "unknown stage $stage"
-  set row [lrepeat 10 ?]
+  set row [lrepeat 11 ?]
 } elseif {$design in {plt_top plt_ctl}} {
   check_triplication [dict get {plt_top u_ctl/u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
-set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %12s %5s %9s %s}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %12s %5s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
-  "BC hold" "WC/BC lat" DRC unrouted result]"
+  "BC hold" "WC/BC lat" DRC open unrouted result]"
 puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
