@@ -146,6 +146,7 @@ its own voter, with no net shared between the three paths.
 | Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,567 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
 | Boundary nets that no unit layout bounds | 0 of 2,300 |
+| Kept unit instances with cells | 22 of 22 |
 | Run time and peak memory | 15 minutes of CPU in synthesis (22 minutes on a loaded machine), 7 minutes for the checks, 4.8 GB |
 
 `syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts (600
@@ -159,9 +160,10 @@ the part in the unit must fit alone. This covers setup to data pins at both corn
 with ideal clocks and no wire delay. It does not cover hold, the skew between the trees of two units, the
 wires between them, the input slew at the receiving unit, the resets or the asynchronous inputs. It also
 does not bound the layouts themselves: a unit layout holds the part that passed here only to its own
-budget of 1,800 ps, not to 600 ps. The loads without a timed path (the resets, 4 pins behind a constant
-and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0) are
-counted and not checked, and `busy_o`, which also feeds `plt_ctl`, is named as not checked.
+budget of 1,800 ps, not to 600 ps. A load without a timed path passes only as an asynchronous set or
+reset (63,673) or behind a constant (13: two AND3x1 inputs held at 0, the two inputs those gates block,
+and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0), and
+any other fails. `busy_o`, which also feeds `plt_ctl`, is named as not checked.
 
 On the final RTL no boundary net is over. The worst part in a driving unit is 971 ps (`accept_room_o` of
 `plt_match` into `plt_trig`, 234 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
@@ -175,37 +177,41 @@ The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full 
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
 BC corners, and 100 ps setup and 20 ps hold uncertainty. The ports are timed against a virtual clock
 whose source latency `syn/cts.tcl` sets, once the clock tree is built and before timing is repaired, to
-the mean insertion delay of the unit's own tree at WC. A unit-boundary path so sees both ends on trees of
-equal depth, as in the assembled block. At BC the tree is faster than that figure, which leaves the output
-hold paths pessimistic there. `syn/sta.tcl` takes the setup and hold slack of each corner from OpenSTA on
-the final database, the port clock latency from the clock-tree log and the rest from the flow's reports,
-and prints one row per unit.
+the mean insertion delay of the unit's own tree at WC, so that a unit-boundary path sees both ends on
+trees of equal depth, as in the assembled block. Hold is repaired to 0 ps, except in `plt_ctl`, which was
+laid out with 50 ps to spare (`HOLD_SLACK_MARGIN`).
 
-Hold is repaired to 0 ps, except in `plt_ctl`, which was laid out with 50 ps to spare
-(`HOLD_SLACK_MARGIN`). The rows are on the final RTL unless the make target column says otherwise.
+The sign-off step of `make pnr` (`syn/sta.tcl` on the final database) measures the routed tree again in
+each corner and times that corner with the mean early and late clock arrival at the register clock pins
+as the port clock latency. One figure at WC would judge output hold at BC against a capture up to 172 ps
+late and input hold against a launch as late, which hid input hold margins of 10 to 31 ps behind figures
+of 79 to 192 ps. The step reads the clock period, the uncertainty, the port delays and the asynchronous
+cuts back from the final SDC and fails when one is missing or off, runs `check_setup` and fails on any
+finding other than the first synchronizer flops behind the cut inputs, and counts unrouted nets, drivers
+whose extracted wire misses a load (open), DRC violations against the router's report, and the supply
+grids. The slacks below are from OpenSTA on the final database at the per-corner latency.
 
-| Unit | Cells | Area (um^2) | Port clock latency (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Make target |
-|---|---|---|---|---|---|---|---|
-| `plt_timebase` | 394 | 51 | 87.6 | +624 / +47 | +938 / +11 | 0 | `make pnr PNR_UNIT=plt_timebase` |
-| `plt_cap` | 582 | 86 | 121.4 | +1,103 / +36 | +1,155 / +17 | 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_ctl` | 21,673 | 2,421 | 226.0 | +779 / +90 | +1,120 / +20 | 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_trig` | 25,158 | 3,642 | 267.5 | +666 / +34 | +1,122 / -41 | 0 | `make pnr PNR_UNIT=plt_trig` (missed twice) |
-| `plt_frame` | 3,170 | 3,901 | 299.6 | +786 / +50 | +1,056 / -42 | 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
-| `plt_mask` | 55,970 placed | 12,088 | 444.8 | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | `make pnr PNR_UNIT=plt_mask` (stopped) |
-| `plt_buf` | 63,975 placed | 8,006 | 392.8 | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
-| `plt_match` | | | | | | | not laid out |
+| Unit | Cells | Area (um^2) | Port clock latency, WC / BC (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted / open | Make target |
+|---|---|---|---|---|---|---|---|---|
+| `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_timebase` |
+| `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_cap` |
+| `plt_ctl` | 21,673 | 2,421 | 185.3 / 105.4 | +820 / +36 | +1,112 / +26 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` |
+| `plt_trig` | 25,158 | 3,642 | 197.5 / 119.5 | +736 / +13 | +1,113 / +2 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
+| `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
+| `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
+| `plt_buf` | 63,975 placed | 8,006 | 392.8 at WC, clock-tree step | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
+| `plt_match` | | | | | | | | not laid out |
 
-Every unit that reaches the end of the flow has every net routed. `plt_trig` and `plt_frame` miss only
-hold at BC, each on an output port, and both by the pessimism of the port clock latency (design review
-P5). In `plt_trig` the tree reaches `throttled_o[248]`'s flop at BC in 109 ps, while the capture of the
-port is at 267.5 ps, the WC figure, and the path ends at -41 ps. Its first run, with 50 ps of hold margin,
-stopped in the clock-tree step at the resizer's buffer limit (5,123 hold buffers, design review P6); the
-second run added 81 hold buffers after the clock tree and 711 after global routing. In `plt_frame` the
-global-routing repair left the outputs at +0.3 ps, detailed routing took them to -42 ps
-(`derand_level_o`) and the derandomizer macro to -2.6 ps, and its second run, with the margin, stopped
-at the buffer limit after 1,049 hold buffers. The triplication check passes on the laid-out `plt_ctl`,
-with all 369 configuration bits kept apart. The `plt_timebase` row is on the final RTL, with the
-next-value port.
+The rows of the five laid-out units come from the sign-off step run again on their final databases after
+it took the per-corner latency, and the layouts themselves are unchanged. Their repair had worked against
+the WC figure of the clock-tree step, which is 3 to 98 ps later than the routed tree at WC because it
+comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
+`throttled_o[248]` and `plt_frame` at -42 ps on `derand_level_o`, both outputs, and both pass there now
+(+107 and +130 ps). `plt_frame` still misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the
+address of the derandomizer macro, a path between its own flop and macro that the port clock does not
+touch. Its second run, with 50 ps of hold margin, stopped at the resizer's buffer limit after 1,049 hold
+buffers, and the first run of `plt_trig` stopped there too (5,123 hold buffers, design review P6). The
+triplication check passes on the laid-out `plt_ctl`, with all 369 configuration bits kept apart.
 
 `plt_mask` did not reach the end of the flow at its first attempt under these constraints. The clock-tree
 step added 2,413 hold buffers, most of them on the address inputs of the mask RAM macros (-99.7 ps before
@@ -256,22 +262,19 @@ Each line is a missed target, a weakness found by a test, a review or by reading
 that is not run, with its reason.
 
 - The layouts are incomplete. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
-  `plt_mask` layout did not reach the end of the flow, and `plt_trig` and `plt_frame` miss hold at BC, as
-  the section above says.
+  `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses hold at BC by 2.6 ps, as the
+  section above says.
 - The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
   under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
   violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
   the worst of both corners, and 5,294 hold buffers, most on the address inputs of its RAM macros.
-- `plt_trig` and `plt_frame` miss hold at BC twice under the current constraints (`make pnr
-  PNR_UNIT=plt_trig`, `make pnr PNR_UNIT=plt_frame`). `plt_trig` ends at -41 ps on `throttled_o[248]` with
-  every other figure met, after a first run that stopped at the resizer's buffer limit with 50 ps of hold
-  margin. `plt_frame` ends at -42 ps on `derand_level_o`, and its second run, with the margin, stopped at
-  the buffer limit too. Both misses are output ports judged at BC against the WC port clock latency.
-- The port clock latency is one figure per unit, taken at WC. At BC the unit's tree is faster (109 ps
-  against 267.5 ps in `plt_trig`), so output hold paths are judged against a later capture than the
-  assembled block would give, and the flow adds hold buffers on them that the block does not need.
-  Timing the outputs against a register clock pin of the unit (`-reference_pin`) would follow the tree in
-  each corner, but needs every unit laid out again.
+- `plt_frame` misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the address of the derandomizer
+  macro (`make pnr PNR_UNIT=plt_frame`, best of two runs). Its second run, with 50 ps of hold margin,
+  stopped at the resizer's buffer limit.
+- The layouts repair timing against one port clock latency, the WC figure of the clock-tree step from
+  placement parasitics, while the sign-off times each corner at its routed tree. Input hold at BC is
+  then +10 ps in `plt_frame` and +16 ps in `plt_trig`, and WC hold +7 ps in `plt_frame`. The mean arrival
+  also hides the spread of the far unit's tree, whose earliest registers take from these margins.
 - The `plt_buf` layout missed setup at its first attempt under the current constraints, on the RTL before
   its time base copy: -10.9 ps at WC after global routing, from `tb_i` into the next pointers, and 19,146
   router violations after the first detailed-routing pass, where it was stopped at 22 GB. Under the
@@ -292,6 +295,9 @@ that is not run, with its reason.
   dropped for a full buffer in its list-write cycle t sets the bit in t + 3 and raises `irq_o` in t + 4,
   not t + 2 and t + 3 (`counters_hits` at seed 141, the 257th hit into an empty region, also
   `buffer_full`, `derand_full` and `skip_sync`). The hit itself is counted and flagged as before.
+- The asynchronous inputs that the sign-off accepts as untimed are named in both `syn/constraint.sdc` and
+  `syn/sta.tcl`. The open check sees the connectivity that extraction wrote into `6_final.spef`, so it
+  cannot find an open that the extraction bridges.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
   apart. The `plt_ctl` layout has no such clone.
