@@ -323,8 +323,8 @@ Review of the sign-off constraints and test hooks
 
 The layout constraints were read against the assembled block, and the product RTL against what is
 synthesized. Rows P1 and P2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Rows P3 and P4
-are findings of the boundary check that the fix of P1 made possible, and P5 and P6 of the layouts under
-the new constraints.
+are findings of the boundary check that the fix of P1 made possible, P5 and P6 of the layouts under
+the new constraints, and P7 of a reading of the sign-off script.
 
 .. list-table::
    :header-rows: 1
@@ -354,9 +354,9 @@ the new constraints.
      - medium
      - 100 ps setup and 20 ps hold uncertainty on both clocks.
      - ``make synth``: worst setup slack +980 ps at WC and +1,567 ps at BC before placement. Its boundary
-       check reads the setup uncertainty of both clocks back and fails without it. The routed stage of
-       ``syn/sta.tcl`` in ``make pnr`` does not read the uncertainty back, and no stage reads the hold
-       uncertainty.
+       check reads the setup uncertainty of both clocks back and fails without it. Both stages of
+       ``syn/sta.tcl`` read the setup and hold uncertainty of both clocks back and fail below 100 and
+       20 ps.
    * - P3
      - The unit runs give every port 600 ps input and 600 ps output delay, and no run bounds a boundary
        path whose part in the driving unit exceeds the receiving unit's input delay while its part in
@@ -400,6 +400,15 @@ the new constraints.
      - medium
      - Hold is repaired to 0 ps, except in ``plt_ctl``, which was laid out and passed with the margin.
      - ``make pnr PNR_UNIT=plt_trig`` (reaches the end of the flow)
+   * - P7
+     - The sign-off printed PASS with constraints lost from the final SDC, with unconstrained endpoints,
+       with a boundary data load untimed, with a kept unit flattened into the glue, with a doubled
+       configuration flop, with a port clock latency of 0 ps, and with a partly routed net.
+     - medium
+     - Each case fails. The first synchronizer flops behind the cut inputs and the pins behind a
+       constant are the only findings let through, and they are counted.
+     - One deliberate fault per case on copies of final databases and SDCs, each failing the results
+       step of ``make pnr`` or ``make synth``
    * - T1
      - The triplicated register and its voter had upset and glitch nets and a voter port that existed
        only when ``SYNTHESIS`` was undefined, so the simulated RTL was not the synthesized RTL.
