@@ -1,11 +1,11 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it. They worked concrete cases
-through it and reported only faults they could show. A second review of the plan, also by reading, added
-cases S1 to S6. Each fault below is given with its failing case, its severity, the fix now in the design,
-and the test or run that covers it. Test names are those of the top-level test list (``make top``)
-and of the unit tests (``make unit-<name>``).
+The design plan was read before design work, with concrete cases worked through it, and only faults that
+a case could show are listed. A second reading of the plan added cases S1 to S6. Each fault
+below is given with its failing case, its severity, the fix in the design where there is one, and the
+test or run that covers it. Test names are those of the top-level test list (``make top``) and of the
+unit tests (``make unit-<name>``).
 
 First review
 ------------
@@ -215,15 +215,20 @@ The new extraction path, which changes the architecture, was reviewed in the sam
        another on none.
      - high
      - The proof now shows that every entry is on exactly one list, with heads, tails, counts and ranks
-       consistent. It is bounded at 6 cycles from reset, and a cover task shows that the bound reaches a
-       hold move, a full hold table, a time-out and a release. Induction stayed undecided.
-     - ``make formal``, ``unit-proofs``
+       consistent, at 16 entries, 8 bins and 2 hold entries. It is bounded at 8 cycles from reset, and a
+       cover task shows that the bound reaches a full hold table, a time-out on a move and the release of
+       a held list. It does not reach an empty free list, which takes 18 cycles. The walker is cut free
+       apart from its release gating, so its reads and release timing are checked in simulation only.
+       Induction stayed undecided.
+     - ``make formal``, ``unit-proofs`` (which also reaches an empty free list)
    * - C9
      - No proof covered frame order across the trigger queue and the skip records.
      - medium
-     - A proof that each accept yields exactly one frame item in accept order, at 4 queue entries and 2
-       skip records, bounded at 24 cycles from reset and without sync. It also found C11.
-     - ``make formal``, ``unit-proofs``
+     - A proof that each accept yields exactly one frame item in accept order, with its own event number,
+       across syncs and vetoed ``accept_i`` edges, at 4 queue entries and 2 skip records. It is bounded at
+       24 cycles from reset, one short of the first frame after a vetoed edge, and at 26 cycles outside
+       CI. It also found C11.
+     - ``make formal``, ``make formal-long``, ``unit-proofs``
    * - C10
      - The RS multiplier cited a reference for a different basis.
      - low
@@ -281,11 +286,12 @@ The new extraction path, which changes the architecture, was reviewed in the sam
      - The fetch ends such a stream expired, so the bin is flagged truncated.
      - ``unit-match``
    * - X3
-     - A 300-hit cluster in the oldest bin at L = 100, W = 8 takes 529 cycles, because a region's stream
-       must be complete before the sorter drains it, so its bins still need hold entries.
+     - A 300-hit cluster in the oldest bin at L = 100, W = 8 takes 504 cycles from the accept to the last
+       body word, because a region's stream must be complete before the sorter drains it, so its bins
+       still need hold entries.
      - medium
      - None. The counting sort needs the whole stream, and the holds cover the case.
-     - ``unit-match``
+     - ``make top-extract_timing`` (prints the figure), ``unit-match``
    * - X4
      - An accept at bin 127 with L = 100 and W = 8 closes at once, and the body port stalls for 147 bins.
        The request for bin 23, prefetched at age 104 without the held flag, is taken in the tick into bin
@@ -317,8 +323,8 @@ Review of the sign-off constraints and test hooks
 
 The layout constraints were read against the assembled block, and the product RTL against what is
 synthesized. Rows P1 and P2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Rows P3 and P4
-are findings of the boundary check that the fix of P1 made possible, and P5 and P6 of the layouts under
-the new constraints. P5 is open.
+are findings of the boundary check that the fix of P1 made possible, P5 and P6 of the layouts under
+the new constraints, and P7 of a reading of the sign-off script.
 
 .. list-table::
    :header-rows: 1
@@ -338,13 +344,19 @@ the new constraints. P5 is open.
      - Ports are timed against the virtual clock ``clk_ports``. After the clock tree is built, its source
        latency is set to the mean insertion delay of the unit's own tree at WC, and only then is timing
        repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
-     - ``make pnr PNR_UNIT=plt_buf``: 83 hold buffers after the clock tree, latency 392.8 ps
+     - ``make pnr PNR_UNIT=plt_ctl`` (port clock latency 226.0 ps), ``make pnr PNR_UNIT=plt_timebase``
+       (87.6 ps) and ``make pnr PNR_UNIT=plt_cap`` (121.4 ps), each with setup and hold met at WC and BC.
+       ``make pnr PNR_UNIT=plt_buf``, on the RTL before its time base copy, added 83 hold buffers after
+       the clock tree (392.8 ps).
    * - P2
      - No clock uncertainty was set, so every slack figure had no margin for jitter or for the tree of
        the assembled block.
      - medium
      - 100 ps setup and 20 ps hold uncertainty on both clocks.
-     - ``make pnr``, ``make synth``
+     - ``make synth``: worst setup slack +980 ps at WC and +1,567 ps at BC before placement. Its boundary
+       check reads the setup uncertainty of both clocks back and fails without it. Both stages of
+       ``syn/sta.tcl`` read the setup and hold uncertainty of both clocks back and fail below 100 and
+       20 ps.
    * - P3
      - The unit runs give every port 600 ps input and 600 ps output delay, and no run bounds a boundary
        path whose part in the driving unit exceeds the receiving unit's input delay while its part in
@@ -375,10 +387,12 @@ the new constraints. P5 is open.
        would give. ``plt_trig`` ends at -41 ps of hold at BC on ``throttled_o[248]`` and ``plt_frame`` at
        -42 ps on ``derand_level_o``, with every other figure met.
      - medium
-     - Open. Time the outputs against the clock pin of a register near the mean arrival
-       (``set_output_delay -reference_pin``), so that the capture follows the unit's own tree in each
-       corner, and lay out every unit again.
-     - ``make pnr PNR_UNIT=plt_trig`` (fails at BC hold)
+     - The sign-off in ``syn/sta.tcl`` measures the routed tree again and times each corner with the
+       mean early and late clock arrival of that corner at the register clock pins as the latency of
+       ``clk_ports``. The input hold paths at BC, which the single figure made optimistic by 48 to 182 ps,
+       are then timed too. The flow still repairs against the figure of the clock-tree step.
+     - ``make pnr PNR_UNIT=plt_trig``, results step on the final database: BC hold +2 ps, the output
+       misses gone (``throttled_o[248]`` at +107 ps)
    * - P6
      - With 50 ps of hold margin, ``plt_trig`` needed over 5,000 buffers to lift its 3,268 direct
        flop-to-flop and output hold paths by 10 ps, and the resizer stopped at its buffer limit in the
@@ -386,6 +400,15 @@ the new constraints. P5 is open.
      - medium
      - Hold is repaired to 0 ps, except in ``plt_ctl``, which was laid out and passed with the margin.
      - ``make pnr PNR_UNIT=plt_trig`` (reaches the end of the flow)
+   * - P7
+     - The sign-off printed PASS with constraints lost from the final SDC, with unconstrained endpoints,
+       with a boundary data load untimed, with a kept unit flattened into the glue, with a doubled
+       configuration flop, with a port clock latency of 0 ps, and with a partly routed net.
+     - medium
+     - Each case fails. The first synchronizer flops behind the cut inputs and the pins behind a
+       constant are the only findings let through, and they are counted.
+     - One deliberate fault per case on copies of final databases and SDCs, each failing the results
+       step of ``make pnr`` or ``make synth``
    * - T1
      - The triplicated register and its voter had upset and glitch nets and a voter port that existed
        only when ``SYNTHESIS`` was undefined, so the simulated RTL was not the synthesized RTL.

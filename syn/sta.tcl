@@ -36,23 +36,222 @@ proc metrics {name args} {
 
 # The flow gives the worst slack over both corners only. OpenSTA answers in seconds, and with
 # 1e30 when no path is timed, which must fail rather than pass as a huge slack.
-proc slack {corner min_max} {
+proc slack {corner min_max {signoff 1}} {
   set check [dict get {max setup min hold} $min_max]
   set ps [expr {[sta::worst_slack_scene $corner $min_max] * 1e12}]
   if {$ps > 1e6} {
     fail "no timed $check path at $corner"
     return ?
   }
-  if {$ps < 0} {
+  if {$signoff && $ps < 0} {
     fail "negative $check slack at $corner"
   }
   return [format %+.0f $ps]
 }
 
+# CONSTRAINTS
+# Floors of the project, read back from the SDC that the stage loaded. The uncertainty may be
+# raised above its floor. The port delays are the unit budgets that the boundary check relies
+# on, so they must be exact.
+set max_period 2500
+set uncertainty_floors {setup 100 hold 20}
+set port_budgets {max 600 min 50}
+
+# inputs cut at their synchronizers by constraint.sdc
+set async_names {
+  plt_top      {rst_ni col_or_i* layer_or_i* accept_i sync_i ext_busy_i}
+  plt_trig     {col_or_i* layer_or_i* accept_i ext_busy_i}
+  plt_timebase {sync_i}
+}
+
+proc async_inputs {} {
+  set ports [lmap port [all_inputs -no_clocks] {get_full_name $port}]
+  set cut {}
+  if {[dict exists $::async_names $::design]} {
+    foreach pattern [dict get $::async_names $::design] {
+      set matched [lsearch -all -inline -glob $ports $pattern]
+      if {[llength $matched] == 0} {
+        fail "no input matches the asynchronous input $pattern"
+      }
+      lappend cut {*}$matched
+    }
+  }
+  return [lsort -unique $cut]
+}
+
+# Returns the period and the setup uncertainty, each "?" unless both clocks agree, because a unit
+# run captures its outputs on clk_ports and its inputs on clk.
+proc check_constraints {name} {
+  set sdc [string map [list "\\\n" ""] [read_report $::env(RESULTS_DIR)/$name]]
+  set result {}
+  foreach key {period setup hold} {
+    set values {}
+    foreach clock {clk clk_ports} {
+      if {$key eq "period"} {
+        set pattern "^create_clock -name $clock -period (\[0-9.\]+)"
+        set value [figure $sdc $pattern "the period of $clock"]
+        set over [expr {$value ne "?" && $value > $::max_period}]
+        set what period
+        set limit "above $::max_period ps"
+      } else {
+        set value [figure $sdc "^set_clock_uncertainty -$key (\[0-9.\]+) $clock$" \
+          "the $key uncertainty of $clock"]
+        set floor [dict get $::uncertainty_floors $key]
+        set over [expr {$value ne "?" && $value < $floor}]
+        set what "$key uncertainty"
+        set limit "below $floor ps"
+      }
+      if {$over} {
+        fail "the $what of $clock in $name is $value ps, $limit"
+      }
+      lappend values $value
+    }
+    lassign $values value other
+    if {$key ne "hold" && "?" ni $values && $value != $other} {
+      fail "the $what of clk_ports, $other ps, differs from $value ps of clk"
+      set value ?
+    }
+    dict set result $key [expr {"?" in $values ? "?" : $value}]
+  }
+
+  # port delays, one of each kind on clk_ports for every port but the clock
+  set pattern {^set_(input|output)_delay ([0-9.]+) -clock \[get_clocks \{clk_ports\}\] -(min|max) }
+  append pattern {-add_delay \[get_ports \{([^\}]+)\}\]$}
+  set delays [dict create]
+  foreach {line kind value min_max port} [regexp -all -inline -line $pattern $sdc] {
+    dict lappend delays "$kind $min_max $port" $value
+  }
+  set wrong [expr {[regexp -all -line {^set_(input|output)_delay } $sdc] \
+    - [llength [concat {*}[dict values $delays]]]}]
+  foreach kind {input output} ports [list [all_inputs -no_clocks] [all_outputs]] {
+    foreach port $ports {
+      dict for {min_max budget} $::port_budgets {
+        set key "$kind $min_max [get_full_name $port]"
+        if {![dict exists $delays $key] || [dict get $delays $key] != $budget} {
+          incr wrong
+        }
+      }
+    }
+  }
+  if {$wrong > 0} {
+    fail "$wrong port delays in $name missing, doubled, on another clock or off their budgets"
+  }
+
+  # the asynchronous cuts and no other exception
+  set cuts {}
+  foreach line [regexp -all -inline -line {^set_false_path.*$} $sdc] {
+    set rest [regsub -all {\[get_ports \{[^\}]+\}\]|\s} $line {}]
+    if {$rest ni {set_false_path-from set_false_path-from[list]}} {
+      fail "a timing exception other than a cut from ports in $name: [string range $line 0 60]"
+    }
+    foreach {match port} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $line] {
+      lappend cuts $port
+    }
+  }
+  set missing [lmap port $::cut_inputs {expr {$port in $cuts ? [continue] : $port}}]
+  set extra [lmap port [lsort -unique $cuts] {expr {$port in $::cut_inputs ? [continue] : $port}}]
+  if {[llength $missing] + [llength $extra] > 0} {
+    fail "$name leaves [llength $missing] asynchronous inputs uncut and cuts [llength $extra]\
+      other inputs: [join [lrange [concat $missing $extra] 0 4] {, }]"
+  }
+  set pattern {^(set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing}
+  append pattern {|set_case_analysis|set_clock_groups)\M}
+  foreach {line command} [regexp -all -inline -line $pattern $sdc] {
+    fail "$command in $name"
+  }
+  puts "constraints of $name: period [dict get $result period] ps, setup / hold uncertainty\
+    [dict get $result setup] / [dict get $result hold] ps, port delays\
+    [join [dict values $::port_budgets] { / }] ps, [llength $::cut_inputs] asynchronous inputs cut"
+  return $result
+}
+
+# UNTIMED ENDPOINTS
+# check_setup may report only unconstrained endpoints, and of those only the data pins of flops
+# fed by nothing but the cut asynchronous inputs, which are the first synchronizer flops, and
+# pins behind a constant. Both are counted, anything else fails.
+proc checked_by {pin roles} {
+  foreach edge [get_timing_edges -to $pin] {
+    if {[$edge role] in $roles} {
+      return 1
+    }
+  }
+  return 0
+}
+
+# A pin is behind a constant when OpenSTA holds it constant or a constant disables every arc
+# out of it, as at a gate whose other input is held.
+proc constant {pin} {
+  if {[sta::pin_sim_logic_value $pin] in {0 1}} {
+    return 1
+  }
+  set edges [get_timing_edges -from $pin]
+  foreach edge $edges {
+    if {![$edge is_disabled_constant]} {
+      return 0
+    }
+  }
+  return [expr {[llength $edges] > 0}]
+}
+
+proc check_untimed {} {
+  sta::redirect_string_begin
+  set error [catch {check_setup -verbose} message]
+  set text [sta::redirect_string_end]
+  if {$error} {
+    fail "check_setup did not run: $message"
+    return
+  }
+
+  # findings, each a heading with its pins
+  set heading "check_setup output without heading"
+  set findings [dict create]
+  foreach line [split $text \n] {
+    if {[string match "  *" $line]} {
+      dict lappend findings $heading [string trim $line]
+    } elseif {[string trim $line] ne ""} {
+      set heading $line
+      dict set findings $heading {}
+    }
+  }
+
+  set counts {synchronizer 0 constant 0}
+  set others {}
+  dict for {heading names} $findings {
+    set pattern {^Warning: There (?:is|are) (\d+) unconstrained endpoints?\.$}
+    if {![regexp $pattern $heading -> count] || $count != [llength $names]} {
+      fail "check_setup: $heading"
+      continue
+    }
+    foreach name $names {
+      set pin [sta::find_pin $name]
+      set starts [lmap start [get_fanin -to $pin -startpoints_only -flat] {get_full_name $start}]
+      set behind_cut [expr {[llength $starts] > 0 && [checked_by $pin setup]}]
+      foreach start $starts {
+        set behind_cut [expr {$behind_cut && $start in $::cut_inputs}]
+      }
+      if {[constant $pin]} {
+        dict incr counts constant
+      } elseif {$behind_cut} {
+        dict incr counts synchronizer
+      } else {
+        lappend others $name
+      }
+    }
+  }
+  if {[llength $others] > 0} {
+    fail "[llength $others] unconstrained endpoints neither behind a cut input nor constant:\
+      [join [lrange $others 0 4] {, }]"
+  }
+  puts "check_setup: unconstrained endpoints behind the cut asynchronous inputs\
+    [dict get $counts synchronizer], behind a constant [dict get $counts constant], other\
+    [llength $others]"
+}
+
 # CONFIGURATION TRIPLICATION
 # The D input of each copy must be driven, through buffers and inverters only, by a gate of the
 # voter instance of that copy, and the three paths must share no net. The width comes from the
-# elaborated design, so a bit that optimization removed counts as lost.
+# elaborated design in 1_1_yosys_canonicalize.rtlil, so a bit that optimization removed counts as
+# lost. The flops, gates and nets come from the loaded database.
 proc source_net {net} {
   set gates [lmap pin [$net getITerms] {expr {[$pin isOutputSignal] ? [$pin getInst] : [continue]}}]
   if {[llength $gates] != 1} {
@@ -68,10 +267,17 @@ proc check_triplication {prefix} {
   set width [figure $rtlil {^  wire width (\d+) \\copy0_q$} "the width of copy0_q"]
   set pattern "^${prefix}copy(\[012\])_q\\\\?\\\[(\\d+)\\\\?\\\]"
   set flops [dict create]
+  set doubled 0
   foreach inst [[ord::get_db_block] getInsts] {
     if {[[$inst getMaster] isSequential] && [regexp $pattern [$inst getName] -> copy bit]} {
+      if {[dict exists $flops $bit $copy]} {
+        incr doubled
+      }
       dict set flops $bit $copy $inst
     }
+  }
+  if {$doubled > 0} {
+    fail "$doubled configuration flops repeat the bit and copy of another flop"
   }
 
   set lost 0
@@ -81,6 +287,7 @@ proc check_triplication {prefix} {
     set nets {}
     dict for {copy flop} $copies {
       set net [[$flop findITerm D] getNet]
+      set gate ""
       while {$net ne "NULL"} {
         lappend nets $net
         lassign [source_net $net] net gate
@@ -102,18 +309,81 @@ proc check_triplication {prefix} {
 
 # PORT CLOCK LATENCY
 # cts.tcl prints the latency it gives clk_ports into the CTS log, and the final SDC must still
-# carry it, because the slack of every port path depends on it.
+# carry it, because the flow repaired timing and took the slack of 6_report.json at it.
 proc port_latency {} {
   set log [read_report $::env(LOG_DIR)/4_1_cts.log]
-  set pattern {^port clock latency: ([0-9.]+) ps over \d+ clock pins$}
+  set pattern {^port clock latency: (-?[0-9.]+) ps over \d+ clock pins$}
   set latency [figure $log $pattern "the port clock latency in the CTS log"]
   set sdc [read_report $::env(RESULTS_DIR)/6_final.sdc]
-  set pattern {^set_clock_latency -source ([0-9.]+) \[get_clocks \{clk_ports\}\]$}
+  set pattern {^set_clock_latency -source (-?[0-9.]+) \[get_clocks \{clk_ports\}\]$}
   set final [figure $sdc $pattern "the port clock latency in 6_final.sdc"]
   if {"?" ni [list $latency $final] && abs($latency - $final) > 0.05} {
     fail "port clock latency $final ps in 6_final.sdc differs from $latency ps in the CTS log"
   }
+  if {$latency ne "?" && $latency <= 0} {
+    fail "port clock latency $latency ps in the CTS log"
+  }
   return $latency
+}
+
+# One SDC holds one latency for every corner, so the sign-off sets the latency of each corner
+# before it reports that corner. OpenSTA gives the arrival at a pin over all corners only, so the
+# arrival in one corner is read from report_arrival. Early and late arrivals are averaged apart,
+# so that a port path launches and captures on the same edge as a register of the far unit.
+proc tree_arrival {corner} {
+  set pins [all_registers -clock_pins]
+  sta::redirect_string_begin
+  set error [catch {
+    foreach pin $pins {
+      report_arrival -scene $corner -digits 3 $pin
+    }
+  } message]
+  set text [sta::redirect_string_end]
+  if {$error} {
+    fail "no clock arrival at $corner: $message"
+    return {? ?}
+  }
+
+  set found [regexp -all -inline -line {^\(clk \^\) r (-?[0-9.]+):(-?[0-9.]+) f } $text]
+  set count [llength $pins]
+  if {$count == 0 || [llength $found] != 3 * $count} {
+    fail "found the clock arrival at $corner on [expr {[llength $found] / 3}] of $count clock pins"
+    return {? ?}
+  }
+  set early 0.0
+  set late 0.0
+  foreach {line min max} $found {
+    set early [expr {$early + $min}]
+    set late [expr {$late + $max}]
+  }
+  set early [expr {$early / $count}]
+  set late [expr {$late / $count}]
+  if {min($early, $late) <= 0} {
+    fail "port clock latency at $corner of [format %.1f $early] / [format %.1f $late] ps"
+    return {? ?}
+  }
+  puts "port clock latency at $corner: early [format %.1f $early] ps, late [format %.1f $late] ps,\
+    mean clock arrival over $count register clock pins"
+  return [list $early $late]
+}
+
+# worst path of each check, overall, from the inputs and to the outputs
+proc worst_paths {corner} {
+  set filters [list {} [list -from [all_inputs -no_clocks]] [list -to [all_outputs]]]
+  foreach min_max {max min} {
+    set check [dict get {max setup min hold} $min_max]
+    foreach kind {any inputs outputs} filter $filters {
+      set ends [find_timing_paths -path_delay $min_max -scenes $corner -sort_by_slack {*}$filter]
+      if {[llength $ends] == 0} {
+        fail "no timed $check path from $kind at $corner"
+        continue
+      }
+      set end [lindex $ends 0]
+      puts [format "path %s %-5s %-7s %+6.0f ps %s -> %s" $corner $check $kind \
+        [get_property $end slack] [get_full_name [get_property $end startpoint]] \
+        [get_full_name [get_property $end endpoint]]]
+    }
+  }
 }
 
 # UNIT BOUNDARIES
@@ -154,46 +424,38 @@ proc port_latency {} {
 # the part that passed here stays within its budget there, and a unit layout holds that part only
 # to T - U less the delay of its own port. It does not cover hold, the skew between the trees of
 # two units, the wire between them, the input slew at the receiving unit (its run assumes the
-# driving cell of the SDC), the resets or the asynchronous inputs. Loads without a timed path, the
-# resets and pins behind a constant, are counted and not checked. The netlist is linked flat, so a
+# driving cell of the SDC), the resets or the asynchronous inputs. The netlist is linked flat, so a
 # net that leaves a unit and comes back into the same unit looks internal and is not checked. The
 # check covers the budgets, not the whole path, whose slack is in the row.
-proc read_budgets {} {
-  set sdc [read_report $::env(RESULTS_DIR)/1_synth.sdc]
-  set budgets [dict create]
+#
+# A boundary load without a timed path is counted when it is an asynchronous set or reset, whose
+# recovery and removal are not timed before placement, or when it is behind a constant. Any other
+# such load is a data pin that has lost its timing and fails.
+#
+# Every instance in the design of a module in PLT_KEEP_MODULES must be a group with cells,
+# because a unit that hierarchy.tcl could not keep would be flattened into the glue.
 
-  # A unit run captures its outputs on clk_ports and its inputs on clk, so both clocks must have
-  # the same period and setup uncertainty for one T - U to stand for both runs.
-  foreach key {period uncertainty} name {period "setup uncertainty"} format {
-      {^create_clock -name %s -period ([0-9.]+)} {^set_clock_uncertainty -setup ([0-9.]+) %s$}} {
-    set values [lmap clock {clk clk_ports} {
-      figure $sdc [format $format $clock] "the $name of $clock"}]
-    if {"?" ni $values && [lindex $values 0] != [lindex $values 1]} {
-      fail "the $name of clk_ports, [lindex $values 1] ps, differs from [lindex $values 0] ps of clk"
-      set values ?
+# instance names of the kept modules in the top module of 1_1_yosys_canonicalize.rtlil
+proc kept_units {} {
+  set rtlil [read_report $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil]
+  set start [string first "\nmodule \\$::design\n" $rtlil]
+  set body [string range $rtlil $start [string first "\nend\n" $rtlil $start]]
+  set units {}
+  foreach {line module inst} [regexp -all -inline -line {^  cell \\(\S+) \\(\S+)$} $body] {
+    if {[lindex [split $module \$] 0] in $::env(PLT_KEEP_MODULES)} {
+      lappend units $inst
     }
-    dict set budgets $key [lindex $values 0]
   }
-  foreach {key command} {input set_input_delay output set_output_delay} {
-    set pattern "^$command (\[0-9.\]+) -clock \\\[get_clocks \\{clk_ports\\}\\\] -max "
-    set values [lsort -unique [lmap {line value} [regexp -all -inline -line $pattern $sdc] {
-      set value}]]
-    if {[llength $values] != 1} {
-      fail "found [llength $values] different $command values on clk_ports instead of one"
-      set values ?
-    }
-    dict set budgets $key $values
-  }
-  return $budgets
+  return $units
 }
 
 proc unit_of {inst} {
   return [expr {[regexp {^([^/]+)/} [$inst getName] -> unit] ? [string map {\\ ""} $unit] : "top"}]
 }
 
-# Worst arrival and earliest required time at a pin in ps, over both corners and the paths that
-# end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no check a
-# required time of 1e30 s.
+# Worst arrival and earliest required time at a pin in ps from OpenSTA, over both corners and the
+# paths that end at a timed check, or nothing when none does. OpenSTA gives a path that ends at no
+# check a required time of 1e30 s.
 proc pin_times {pin} {
   set arrival -1e30
   set required 1e30
@@ -236,13 +498,30 @@ proc driver_delay {iterm} {
   return [expr {[llength $delays] ? [tcl::mathfunc::max 0 {*}$delays] : "?"}]
 }
 
-proc check_boundaries {} {
-  set budgets [read_budgets]
-  if {"?" in [dict values $budgets]} {
+proc check_boundaries {constraints} {
+  set period [dict get $constraints period]
+  set uncertainty [dict get $constraints setup]
+  if {"?" in [list $period $uncertainty]} {
+    fail "no boundary check without the period and setup uncertainty"
     return
   }
-  dict with budgets {}
+  set input [dict get $::port_budgets max]
+  set output $input
   sta::find_requireds
+
+  # kept units, each with cells
+  set cells [dict create]
+  foreach inst [[ord::get_db_block] getInsts] {
+    dict incr cells [unit_of $inst]
+  }
+  set units [kept_units]
+  set missing [lmap unit $units {expr {[dict exists $cells $unit] ? [continue] : $unit}}]
+  puts "kept units with cells: [expr {[llength $units] - [llength $missing]}] of [llength $units]"
+  if {[llength $units] == 0} {
+    fail "no instance of a kept module in $::design"
+  } elseif {[llength $missing] > 0} {
+    fail "kept units without cells, flattened into the glue: [join $missing {, }]"
+  }
 
   # every load pin in another group than the driver of its net
   set nets 0
@@ -277,7 +556,11 @@ proc check_boundaries {} {
       }
       set times [pin_times $pin]
       if {$times eq ""} {
-        dict incr untimed "[[[$iterm getInst] getMaster] getName]/[[$iterm getMTerm] getName]"
+        set load [sta::find_pin $pin]
+        set kind [expr {[checked_by $load {recovery removal}] ? "reset" \
+          : [constant $load] ? "constant" : "data"}]
+        set cell [[[$iterm getInst] getMaster] getName]
+        dict incr untimed [list $kind $cell/[[$iterm getMTerm] getName]]
         continue
       }
       if {$delay eq ""} {
@@ -347,9 +630,16 @@ proc check_boundaries {} {
     puts "boundary [format {%-40s %5d nets, driving %5s ps, receiving %5s ps} $pair $count($pair) \
       {*}$parts]"
   }
-  set untimed [lmap {name number} $untimed {expr {"$number on $name"}}]
-  puts "boundary loads without a timed path, not checked:\
-    [expr {[llength $untimed] ? [join $untimed {, }] : "none"}]"
+  set titles {reset "asynchronous set or reset" constant "behind a constant" data other}
+  dict for {kind title} $titles {
+    set loads [lmap {key number} $untimed {
+      expr {[lindex $key 0] eq $kind ? "$number on [lindex $key 1]" : [continue]}}]
+    puts "boundary loads without a timed path, $title:\
+      [expr {[llength $loads] ? [join $loads {, }] : "none"}]"
+  }
+  if {[llength $loads] > 0} {
+    fail "boundary loads without a timed path, neither resets nor constant: [join $loads {, }]"
+  }
   puts "chip ports on a net of one unit, left to its run: $port_nets, on a net shared with another\
     group, not checked: [expr {[llength $shared_ports] ? [join $shared_ports {, }] : "none"}]"
 
@@ -385,63 +675,66 @@ proc check_boundaries {} {
   }
 }
 
-# SYNTHESIZED NETLIST
-# Hold is left to the layout, which repairs it after the clock tree is built, and resets are
-# unbuffered before placement, so only setup to data pins is timed here.
-if {$stage eq "synth"} {
-  load_design 1_synth.odb 1_synth.sdc
-  sta::set_recovery_removal_checks_enabled 0
-
-  # cells and area from synth_stat.txt
-  set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
-  set stat [string range $stat [expr {max([string first "=== design hierarchy" $stat], 0)}] end]
-  set cells [figure $stat {^\s+(\d+)\s+\S+\s+cells$} "the cell count"]
-  set area [figure $stat "^\\s+Chip area for (?:top )?module '\\\\$design': (\[0-9.\]+)$" "the area"]
-
-  # macros from the database, slack from OpenSTA
-  set macros [llength [lsearch -all [lmap inst [[ord::get_db_block] getInsts] {
-    [$inst getMaster] isBlock}] 1]]
-  set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
-    [slack BC max] - - - -]
-
-  check_boundaries
-}
-
-# ROUTED LAYOUT
-if {$stage eq "route"} {
-  load_design 6_final.odb 6_final.sdc
-  read_spef $::env(RESULTS_DIR)/6_final.spef
-  set_propagated_clock [all_clocks]
-
-  # cells, macros and area from 6_report.json
-  set figures [metrics 6_report.json finish__design__instance__count__stdcell \
-    finish__design__instance__count__class:tap_cell finish__design__instance__count__macros \
-    finish__design__instance__area__stdcell finish__design__instance__area__macros]
-  lassign $figures stdcells taps macros stdcell_area macro_area
-  set row [list ? $macros ?]
-  if {"?" ni $figures} {
-    set row [list [expr {int($stdcells - $taps)}] [expr {int($macros)}] \
-      [expr {round($stdcell_area + $macro_area)}]]
-  }
-
-  # slack from OpenSTA on the routed database, checked against 6_report.json
-  lappend row [slack WC max] [slack WC min] [slack BC max] [slack BC min]
-  set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
-  foreach check {setup hold} worst $flow column {3 4} {
-    set pair [list [lindex $row $column] [lindex $row $column+2]]
-    if {$worst eq "?" || "?" in $pair} {
-      continue
-    }
-    set corners [expr {min([lindex $pair 0], [lindex $pair 1])}]
-    if {abs($corners - $worst) > 1} {
-      fail "worst $check slack $corners ps differs from the flow's $worst ps"
-    }
-  }
-
-  lappend row [port_latency]
-
-  # DRC from 5_2_route.json, unrouted nets from the database
+# ROUTING
+# The router's count of DRC violations in 5_2_route.json must match the list in 5_route_drc.rpt,
+# and the power grid must be connected as 6_report.log says. Opens are read from the parasitics
+# that OpenRCX extracted from this database into 6_final.spef. OpenSTA walks the resistors from
+# each driver and reports the loads it cannot reach, and the drivers without parasitics, which
+# pass only where the net has no load (an unused input or a dummy load of the clock tree). This
+# finds a wire that misses a pin or falls apart between pins, as the extraction joins the shapes.
+# It cannot find an open that the extraction bridges, nor a short, which the DRC count covers. Nets
+# without any wire are counted from the database as well.
+proc check_routing {} {
   set drc [metrics 5_2_route.json detailedroute__route__drc_errors]
+  set listed [regexp -all -line {^violation type: } \
+    [read_report $::env(REPORTS_DIR)/5_route_drc.rpt]]
+  if {$drc ne "?" && $listed != $drc} {
+    fail "5_route_drc.rpt lists $listed violations, 5_2_route.json counts $drc"
+  }
+  set log [read_report $::env(LOG_DIR)/6_report.log]
+  foreach net {VDD VSS} {
+    figure $log "^\\\[INFO PSM-0040\\\] All shapes on net ($net) are connected\\.$" \
+      "the connected $net grid in 6_report.log"
+  }
+
+  sta::redirect_string_begin
+  report_parasitic_annotation -report_unannotated
+  set text [sta::redirect_string_end]
+  set counts [dict create]
+  set opens {}
+  set unloaded 0
+  set kind ""
+  set pattern {^Found (\d+) (unannotated|partially unannotated) drivers\.$}
+  foreach line [split $text \n] {
+    if {[regexp $pattern $line -> count kind]} {
+      dict set counts $kind $count
+    } elseif {[regexp {^ (\S+)$} $line -> name]} {
+      set pins [[sta::find_pin $name] connected_pin_iterator]
+      set terminals 0
+      while {[$pins has_next]} {
+        $pins next
+        incr terminals
+      }
+      $pins finish
+      if {$kind eq "unannotated" && $terminals == 1} {
+        incr unloaded
+      } else {
+        lappend opens $name
+      }
+    }
+  }
+  if {[dict size $counts] != 2
+      || [tcl::mathop::+ {*}[dict values $counts]] != $unloaded + [llength $opens]} {
+    fail "report_parasitic_annotation gave no figures that add up"
+    return {? ? ?}
+  }
+  if {[llength $opens] > 0} {
+    fail "[llength $opens] drivers whose extracted wire misses a load:\
+      [join [lrange $opens 0 4] {, }]"
+  }
+  puts "drivers whose extracted wire misses a load: [llength $opens], unloaded drivers without\
+    parasitics: $unloaded"
+
   set unrouted 0
   foreach net [[ord::get_db_block] getNets] {
     if {[$net getSigType] ni {POWER GROUND} && [$net getWire] eq "NULL"
@@ -454,19 +747,102 @@ if {$stage eq "route"} {
       fail "$count $what"
     }
   }
-  lappend row $drc $unrouted
+  return [list $drc [llength $opens] $unrouted]
+}
+
+# SYNTHESIZED NETLIST
+# Hold is left to the layout, which repairs it after the clock tree is built, and resets are
+# unbuffered before placement, so only setup to data pins is timed here.
+if {$stage eq "synth"} {
+  load_design 1_synth.odb 1_synth.sdc
+  sta::set_recovery_removal_checks_enabled 0
+  set cut_inputs [async_inputs]
+  set constraints [check_constraints 1_synth.sdc]
+  check_untimed
+
+  # cells and area from synth_stat.txt
+  set stat [read_report $::env(REPORTS_DIR)/synth_stat.txt]
+  set stat [string range $stat [expr {max([string first "=== design hierarchy" $stat], 0)}] end]
+  set cells [figure $stat {^\s+(\d+)\s+\S+\s+cells$} "the cell count"]
+  set area [figure $stat "^\\s+Chip area for (?:top )?module '\\\\$design': (\[0-9.\]+)$" "the area"]
+
+  # macros from the database, slack from OpenSTA
+  set macros [llength [lsearch -all [lmap inst [[ord::get_db_block] getInsts] {
+    [$inst getMaster] isBlock}] 1]]
+  set row [list $cells $macros [expr {$area eq "?" ? "?" : round($area)}] [slack WC max] - \
+    [slack BC max] - - - - -]
+
+  check_boundaries $constraints
+}
+
+# ROUTED LAYOUT
+if {$stage eq "route"} {
+  load_design 6_final.odb 6_final.sdc
+  read_spef $::env(RESULTS_DIR)/6_final.spef
+  set_propagated_clock [all_clocks]
+  set cut_inputs [async_inputs]
+  check_constraints 6_final.sdc
+  check_untimed
+
+  # cells, macros and area from 6_report.json
+  set figures [metrics 6_report.json finish__design__instance__count__stdcell \
+    finish__design__instance__count__class:tap_cell finish__design__instance__count__macros \
+    finish__design__instance__area__stdcell finish__design__instance__area__macros]
+  lassign $figures stdcells taps macros stdcell_area macro_area
+  set row [list ? $macros ?]
+  if {"?" ni $figures} {
+    set row [list [expr {int($stdcells - $taps)}] [expr {int($macros)}] \
+      [expr {round($stdcell_area + $macro_area)}]]
+  }
+
+  # slack at the latency of the CTS log, checked against 6_report.json
+  set cts_latency [port_latency]
+  set cts_slacks [list [slack WC max 0] [slack WC min 0] [slack BC max 0] [slack BC min 0]]
+  puts "slack at the CTS latency of $cts_latency ps, WC setup / hold, BC setup / hold:\
+    [join $cts_slacks { / }] ps"
+  set flow [metrics 6_report.json finish__timing__setup__ws finish__timing__hold__ws]
+  foreach check {setup hold} worst $flow column {0 1} {
+    set pair [list [lindex $cts_slacks $column] [lindex $cts_slacks $column+2]]
+    if {$worst eq "?" || "?" in $pair} {
+      continue
+    }
+    set corners [expr {min([lindex $pair 0], [lindex $pair 1])}]
+    if {abs($corners - $worst) > 1} {
+      fail "worst $check slack $corners ps differs from the flow's $worst ps"
+    }
+  }
+
+  # sign-off slack, each corner at the latency of its own tree
+  set latencies {}
+  foreach corner {WC BC} {
+    lassign [tree_arrival $corner] early late
+    if {$late eq "?"} {
+      lappend row ? ?
+      lappend latencies ?
+      continue
+    }
+    set_clock_latency -source -early $early [get_clocks clk_ports]
+    set_clock_latency -source -late $late [get_clocks clk_ports]
+    lappend row [slack $corner max] [slack $corner min]
+    lappend latencies [format %.1f $late]
+    worst_paths $corner
+  }
+  lappend row [join $latencies /]
+
+  # DRC, opens and unrouted nets
+  lappend row {*}[check_routing]
 }
 
 # RESULTS ROW
 if {$stage ni {synth route}} {
   fail "unknown stage $stage"
-  set row [lrepeat 10 ?]
+  set row [lrepeat 11 ?]
 } elseif {$design in {plt_top plt_ctl}} {
   check_triplication [dict get {plt_top u_ctl/u_cfg_tmr. plt_ctl u_cfg_tmr.} $design]
 }
-set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %8s %5s %9s %s}
+set columns {%-13s %-6s %8s %6s %9s %9s %8s %9s %8s %12s %5s %5s %9s %s}
 puts "HEAD [format $columns unit stage cells macros area/um2 "WC setup" "WC hold" "BC setup" \
-  "BC hold" "port lat" DRC unrouted result]"
+  "BC hold" "WC/BC lat" DRC open unrouted result]"
 puts "ROW [format $columns $design $stage {*}$row [expr {[llength $failures] ? "FAIL" : "PASS"}]]"
 foreach text $failures {
   puts "FAIL $design: $text"
