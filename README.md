@@ -170,7 +170,7 @@ On the final RTL no boundary net is over. The worst part in a driving unit is 97
 from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
 time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
 Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
-`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests give the same chip outputs in every cycle on
+`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests of that time give the same chip outputs in every cycle on
 the RTL with and without the copies (port logs of `+port_log`, compared at the default seeds).
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
@@ -195,7 +195,7 @@ grids. The slacks below are from OpenSTA on the final database at the per-corner
 |---|---|---|---|---|---|---|---|---|
 | `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_ctl` | 21,673 | 2,421 | 185.3 / 105.4 | +820 / +36 | +1,112 / +26 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` |
+| `plt_ctl` | 21,673 | 2,421 | 185.3 / 105.4 | +820 / +36 | +1,112 / +26 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` (on the RTL before the `hit_overflow` interrupt fix) |
 | `plt_trig` | 25,158 | 3,642 | 197.5 / 119.5 | +736 / +13 | +1,113 / +2 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
 | `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
@@ -261,7 +261,8 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- The layouts are incomplete. `plt_buf` and `plt_match` have not been laid out on the final RTL, the
+- The layouts are incomplete. `plt_buf` and `plt_match` have not been laid out on the final RTL, `plt_ctl`
+  was laid out before the one-stage change of its `hit_overflow` interrupt source, the
   `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses hold at BC by 2.6 ps, as the
   section above says.
 - The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
@@ -286,15 +287,11 @@ that is not run, with its reason.
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
   (`plt_top` has none), and `busy_o`, which also feeds `plt_ctl`, has a load in the block that the
   `plt_trig` run did not time.
-- The top-level tests do not check the cycle of `irq_o`. With `irq_o` planted one cycle later
-  than the Registers specification gives, in a copy of the RTL, all 54 tests pass, because `expect_irq`
-  samples two cycles after reading the status. A comparison of port logs against the unchanged RTL caught
-  it in 23 tests. A check of `irq_o` in every cycle against a model of `IRQ_STATUS` and `IRQ_ENABLE` has
-  been written and run, but not yet merged, and it finds the next item.
-- `IRQ_STATUS.hit_overflow` and `irq_o` come one cycle later than the Registers specification gives. A hit
-  dropped for a full buffer in its list-write cycle t sets the bit in t + 3 and raises `irq_o` in t + 4,
-  not t + 2 and t + 3 (`counters_hits` at seed 141, the 257th hit into an empty region, also
-  `buffer_full`, `derand_full` and `skip_sync`). The hit itself is counted and flagged as before.
+- The top-level tests check `irq_o` in every cycle against a model of `IRQ_STATUS` and `IRQ_ENABLE`, but
+  time only the busy, tmr and hit_overflow sources exactly. Skipped accepts, the end of the mask
+  initialization, ECC double errors and the census sources are checked within a window, because the
+  ports do not show their cycle. With `irq_o` planted one cycle late in a copy of the RTL, 18 of the 55
+  tests fail (`make top`).
 - The asynchronous inputs that the sign-off accepts as untimed are named in both `syn/constraint.sdc` and
   `syn/sta.tcl`. The open check sees the connectivity that extraction wrote into `6_final.spef`, so it
   cannot find an open that the extraction bridges.
