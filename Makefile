@@ -210,19 +210,21 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # against 12 at -Os. Its test then runs about six times slower, which costs seconds on the two tests
 # of the table. Every build runs one job, one row per core, because a build from the cache has
 # little to share out. mutants-top builds the whole testbench for every row and runs outside CI.
+# MUTANT_IDS names the rows to run, every row when empty.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS  ?= $(shell nproc)
 MUTANT_VJOBS ?= 1
+MUTANT_IDS   ?=
 MUTANT_ENV    = MUTANT_BUILD=$(MUTANT_BUILD) MUTANT_JOBS=$(MUTANT_JOBS) VJOBS=$(MUTANT_VJOBS) VENV=$(VENV) \
                 COMPILER_CACHE=$(COMPILER_CACHE)
 
 .PHONY: mutants-top mutants-equiv
 
 mutants: $(PYTHON) $(UNIT_SIMS)
-	$(MUTANT_ENV) mutants/run.sh
+	$(MUTANT_ENV) mutants/run.sh $(MUTANT_IDS)
 
 mutants-top: $(PYTHON)
-	$(MUTANT_ENV) mutants/run.sh --top
+	$(MUTANT_ENV) mutants/run.sh --top $(MUTANT_IDS)
 
 # The equivalence proofs of the waived rows, one harness per row in formal/mutants, a few minutes in
 # all. They run outside CI.
