@@ -205,11 +205,11 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%:
 # its top-level test, each row in its own copy of the tree. The unchanged unit sims are built first
 # and fill the compiler cache, so a unit row compiles only the C++ files that its changed line
 # reaches, about 15 s of CPU time per row with its test against 60 s for a unit build without the
-# cache. A changed line of the top level renumbers Verilator's temporaries all through the model,
-# so the cache does not help there, and a top-level row compiles at -O0, about 2 minutes of CPU time
-# against 12 at -Os. Its test then runs about six times slower, which costs seconds on the two tests
-# of the table. Every build runs one job, one row per core, because a build from the cache has
-# little to share out. mutants-top builds the whole testbench for every row and runs outside CI.
+# cache. A top-level row compiles at -O0, about 2 minutes of CPU time against 12 at -Os, and most of
+# its C++ files still come from the cache, so a row with its test takes under a minute to about four.
+# Its test runs about six times slower than at -Os. Every build runs one job, one row per core,
+# because a build from the cache has little to share out. mutants-top builds the whole testbench for
+# every row and runs outside CI.
 # MUTANT_IDS names the rows to run, every row when empty.
 MUTANT_BUILD ?= $(abspath $(BUILD))/mutants
 MUTANT_JOBS  ?= $(shell nproc)
