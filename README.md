@@ -118,6 +118,7 @@ requirements.
 | Frame order: one frame item per accept, in accept order, with its own event number, and E and W where it heads the item, across the trigger queue, the skip records, syncs and vetoed accept edges, at 4 entries and 2 skip records | no violation within 24 cycles from reset (bounded), about 7 minutes on a loaded machine, and a cover task at 26 cycles reaches a sync with events queued, a vetoed edge, and finished items of accepts after each | `make formal` |
 | Frame order as above, at the first bound that reaches a frame after a vetoed edge | no violation within 26 cycles from reset (bounded), 21 minutes | `make formal-long` |
 | Mutants (105 one-line faults on 31 RTL files, 40 control, 40 data and 25 reset, `mutants/table.csv`, deliberate test bugs applied to copies) | 93 killed by the test named in their row, 10 proved equivalent (`make mutants-equiv`), 2 equivalent by reading (M58, M59); rows that do not build or whose lines are gone are in `mutants/removed.csv` | `make mutants` |
+| Mutants at the top level, 18 control and data rows, one per unit file (deliberate test bugs applied to copies) | 18 killed: 8 first by an RTL assertion, 9 by a testbench check and 1 by the cycle watchdog alone. With the RTL assertions removed in a copy, the 8 are still killed by a check at the ports | `make mutants-top MUTANT_IDS="M02 M05 M07 M11 M17 M23 M25 M26 M27 M31 M37 M43 M64 M83 M86 M91 M93 M106"` |
 
 The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
 99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
@@ -364,9 +365,17 @@ that is not run, with its reason.
 - Mutants M58 and M59 (the ECC double-error address of `plt_mask`) are equivalent by reading, not
   proved, because a miter of `plt_mask` with its bank RAMs was too large to finish. The proofs of M32 and
   M35 run at 16 entries, 8 slots and 2 hold entries.
-- `make mutants-top` has not been run over the table. Each row needs its own build of the top-level
-  testbench (7 minutes on two threads of a quiet machine), about 10 hours of one job for the table.
-  Only M36, M67 and the three rows of `plt_top` have been run against a top-level test.
+- `make mutants-top` has been run on 23 of the 105 rows: M36, M67, the three rows of `plt_top`, and 18
+  control and data rows drawn one per unit file (`plt_cap`, `plt_buf`, `plt_buf_walk`, `plt_match`,
+  `plt_match_queue`, `plt_match_write`, `plt_match_fetch`, `plt_sort`, `plt_frame`, `plt_rs_enc`,
+  `plt_mask`, `plt_mask_sweep`, `plt_census`, `plt_trig`, `plt_coinc`, `plt_ctl`, `plt_counters`,
+  `plt_timebase`), all killed. M02, M07, M25, M91 and M106 first survived the test their row named, which
+  does not run the feature their fault changes, and their rows now name one that does. The other rows,
+  all reset rows among them, have not been run at the top level.
+- M02 is caught at the top level only by `accept_expiry`, and M07 only by `census_control` and
+  `census_stop_mask`, because the tests check that a column reaches the golden mask within 8 us, not
+  that a census decision reloads it at once. The testbench drives `accept_i` high for exactly 2 cycles,
+  so the longer pulses the specification allows are not run at the top level.
 - `plt_sync` has one mutant, `plt_tmr_vote` one, and `plt_gf256` and `plt_ram_1p` two each, because no
   further line of theirs matches an operator of the fixed list. The RAM macro wrappers get none.
 - The `plt_rst_sync` assertions sample `rst_ni` at the clock edges, so they check nothing after a reset
