@@ -111,7 +111,8 @@ requirements.
 | Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
-| Seed sweep of every top-level test at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
+| Seed sweep of the 53 top-level tests of that time at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
+| Seed sweep of all 55 top-level tests at seeds 3000 + line and 4000 + line of `dv/top/tests.txt` | 110 of 110 runs passed. At seed 4020 `target1_l100_w8` used all 64 hold entries at its peak and put 3,419 of 3,419 hits in frames with no bin truncated, and at seed 3024 `target1_master_mid` drew no cluster into any window (23 in-window hits) | `make top TOP_LIST=<list>`, each line of `dv/top/tests.txt` with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,047 of 1,049 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 8 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
@@ -329,8 +330,12 @@ that is not run, with its reason.
   noisy pixel there. A shower that lies in no trigger window is counted as noise.
 - Accepts in bursts of 4 at the minimum spacing at L = 100, W = 8 use all 64 hold entries, and bins that
   find no entry are truncated. `burst_l100_w8` puts 99.85 % of its in-window hits in frames at its own
-  seed and 99.86 % to 100 % at four other seeds, every missing hit in a truncated bin, so such bursts miss
+  seed, 99.76 % to 100 % at six other seeds, every missing hit in a truncated bin, so such bursts miss
   the 99.9 % of target 1.
+- `target1_l100_w8` used all 64 hold entries at its peak at seed 4020 (18 at its own seed), with no bin
+  truncated, so target 1 at L = 100, W = 8 has no hold margin at every seed. `target1_master_mid` requires
+  ten accepts but no cluster, and at seed 3024 no cluster fell in any window, so at some seeds its figure
+  comes from background hits alone.
 - The trailer hit count saturates at 4,095. A frame holds at most the 2,048 hits of the buffers, so the
   saturation is never reached (`trailer_count` runs a frame of 2,048 hits).
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
