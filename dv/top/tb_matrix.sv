@@ -62,6 +62,7 @@ module tb_matrix
   } hot_pixel_t;
 
   tb_random rng;
+  tb_random idle_rng;  // values on the ports where the chip must not look
   longint cycle;
   int bin_phase;
   logic [BinW-1:0] gray_last;
@@ -126,6 +127,7 @@ module tb_matrix
 
   initial begin
     rng = new(1);
+    idle_rng = new(5);
     for (int r = 0; r < NumRegions; r++)
     for (int c = 0; c < RegionCols; c++) begin
       latch[r][c]  = '0;
@@ -136,6 +138,7 @@ module tb_matrix
   // SETTINGS
   function automatic void seed(longint value);
     rng = new(value);
+    idle_rng = new(value * 29 + 3);
   endfunction
 
   function automatic void set_traffic(real hits_per_second, int skew_cycles, real late, real idle);
@@ -460,12 +463,14 @@ module tb_matrix
         end
       end
       hit_valid_o[r] <= presenting[r];
-      hit_o[r] <= '{
-          col: ColW'(shown[r].col),
-          row: RowW'(shown[r].row),
-          bin_gray: BinW'(shown[r].stamp),
-          tot: TotW'(shown[r].tot)
-      };
+      if (presenting[r])
+        hit_o[r] <= '{
+            col: ColW'(shown[r].col),
+            row: RowW'(shown[r].row),
+            bin_gray: BinW'(shown[r].stamp),
+            tot: TotW'(shown[r].tot)
+        };
+      else hit_o[r] <= port_hit_t'(idle_rng.next());
     end
 
     // column fast-OR lines
@@ -559,8 +564,15 @@ module tb_matrix
     end
   end
 
+  // The chain data are defined only in a shift cycle, so any other cycle shows random bits.
+  logic [NumRegions-1:0][ChainW-1:0] chain_idle;
+
+  always @(posedge clk_i)
+    for (int r = 0; r < NumRegions; r++)
+      chain_idle[r] <= ChainW'(idle_rng.next());
+
   for (genvar r = 0; r < NumRegions; r++) begin : gen_chain_data
-    assign cfg_data_o[r] = shadow[r][ChainW-1:0];
+    assign cfg_data_o[r] = cfg_shift_i[r] ? shadow[r][ChainW-1:0] : chain_idle[r];
   end
 
   function automatic void report();

@@ -14,6 +14,7 @@ module tb_serdes
   localparam int MaxByteErrors = RsParityBytes / 2;
 
   tb_random rng;
+  tb_random reset_rng;  // ready in reset, where the chip offers no word
   int file;
   int ready_percent = 100;
   int flip_max;
@@ -26,11 +27,13 @@ module tb_serdes
 
   initial begin
     rng = new(2);
+    reset_rng = new(6);
     link_ready_o = 1'b0;
   end
 
   function automatic void open(string name, longint seed);
-    rng  = new(seed);
+    rng = new(seed);
+    reset_rng = new(seed * 3 + 1);
     file = $fopen({name, ".link"}, "w");
     if (file == 0) $fatal(1, "cannot write %s.link", name);
   endfunction
@@ -67,7 +70,7 @@ module tb_serdes
       if (!in_reset && file != 0) $fwrite(file, "reset\n");
       in_reset = 1'b1;
       position = 0;
-      link_ready_o <= 1'b0;
+      link_ready_o <= reset_rng.below(2) == 1;
     end else begin
       in_reset = 1'b0;
       if (link_valid_i && link_ready_o) begin
