@@ -11,7 +11,8 @@ module tb_top;
   logic rst_n = 1'b1;
 
   // The default time unit is 1 ps, so this is the 2.5 ns clock.
-  always #1250 clk = ~clk;
+  localparam int ClockPeriod = 2500;
+  always #(ClockPeriod / 2) clk = ~clk;
 
   // Reset falls at 1 ps so that every asynchronous reset sees an edge before the first clock edge,
   // whatever the random initial state of the flops.
@@ -148,6 +149,13 @@ module tb_top;
   longint region_free[NumRegions];
   bit busy_seen;
   int expected_vetoes = -1;  // checked against the veto counter when set
+  localparam int PulseMin = 2;  // cycles high and then low on accept_i and sync_i
+  tb_random pulse_rng;  // pulse and reset timing, apart from the test's own draws
+  int accept_high_cycles[int];  // scheduled accept pulses by their high time
+  int direct_high_cycles[int];  // accept pulses driven by a test itself
+  int sync_high_cycles[int];
+  int reset_lengths[$];
+  int strobe_patterns[int];  // configuration writes by their byte strobes
   tb_config_t chip_config;  // as programmed through the host
   tb_random config_rng;
 
@@ -156,7 +164,6 @@ module tb_top;
   bit column_activity;
   real column_rate[NumCols];  // pulses per cycle
   int column_period[NumCols];  // pulses at a fixed period instead
-  int column_width = 3;
 
   always @(negedge clk) begin
     if (column_activity)
@@ -164,8 +171,7 @@ module tb_top;
         automatic bit fire_now;
         if (column_period[c] > 0) fire_now = current() % column_period[c] == 0;
         else fire_now = column_rate[c] > 0.0 && column_rng.chance(column_rate[c]);
-        if (fire_now && !u_matrix.col_or_busy(c))
-          u_matrix.pulse(c, column_width + column_rng.below(3));
+        if (fire_now && !u_matrix.col_or_busy(c)) u_matrix.pulse(c, column_rng.range(1, 8));
       end
   end
 
@@ -293,20 +299,80 @@ module tb_top;
   end
 
   // ACCEPT SCHEDULER
-  // Accepts are driven on the falling edge, high for 2 cycles and low for at least 3.
+  // Accepts are driven on the falling edge, high for 2 to 6 cycles and now and then up to 40, and
+  // low for at least 2. The high time is cut so that the next planned accept keeps its cycle.
   always @(negedge clk) begin
     if (accept_hold > 0) begin
       accept_hold--;
       if (accept_hold == 0) begin
         accept_in  = 1'b0;
-        accept_gap = 2;
+        accept_gap = PulseMin - 1;
       end
     end else if (accept_gap > 0) begin
       accept_gap--;
     end else if (accept_plan.size() > 0 && accept_plan[0] <= model.now + 1) begin
       void'(accept_plan.pop_front());
       accept_in   = 1'b1;
-      accept_hold = 2;
+      accept_hold = accept_high_time();
+    end
+  end
+
+  function automatic int accept_high_time();
+    int high = pulse_rng.chance(0.1) ? pulse_rng.range(7, 40) : pulse_rng.range(PulseMin, 6);
+    if (accept_plan.size() > 0) begin
+      longint room = accept_plan[0] - current() - PulseMin;
+      if (room < high) high = room < PulseMin ? PulseMin : int'(room);
+    end
+    accept_high_cycles[high]++;
+    return high;
+  endfunction
+
+  // EXTERNAL BUSY IN SLAVE MODE
+  // ext_busy_i vetoes coincidences only, so while a test stays in slave mode it toggles at random,
+  // from single cycles to hundreds. The first write of master mode ends this for the rest of the test.
+  tb_random line_rng;
+  bit ext_busy_noise;
+  bit master_written;
+  int ext_busy_left;
+  longint ext_busy_rises;
+
+  always @(negedge clk) begin
+    if (ext_busy_noise) begin
+      if (ext_busy_left > 0) begin
+        ext_busy_left--;
+      end else begin
+        ext_busy = !ext_busy;
+        ext_busy_rises += longint'(ext_busy);
+        ext_busy_left = line_rng.chance(0.3) ? line_rng.range(1, 3) : line_rng.range(4, 600);
+      end
+    end
+  end
+
+  // TOWER LINE RULES
+  // accept_i and sync_i must stay high and then low for at least 2 cycles each, whatever drives them.
+  bit accept_level;
+  bit sync_level;
+  int accept_run = PulseMin;
+  int sync_run = PulseMin;
+
+  always @(posedge clk) begin
+    if (model != null) begin
+      if (accept_in != accept_level) begin
+        if (accept_run < PulseMin)
+          fail("stimulus", model.now, $sformatf(
+               "accept_i %s for %0d cycles", accept_level ? "high" : "low", accept_run));
+        accept_run = 0;
+      end
+      if (sync_in != sync_level) begin
+        if (sync_run < PulseMin)
+          fail("stimulus", model.now, $sformatf(
+               "sync_i %s for %0d cycles", sync_level ? "high" : "low", sync_run));
+        sync_run = 0;
+      end
+      accept_level = accept_in;
+      sync_level   = sync_in;
+      accept_run++;
+      sync_run++;
     end
   end
 
@@ -351,9 +417,10 @@ module tb_top;
     return at;
   endfunction
 
-  task automatic apb_write(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data);
+  task automatic apb_write(logic [ApbAddrW-1:0] addr, logic [ApbDataW-1:0] data,
+                           logic [3:0] strobe = 4'hF);
     bit error;
-    u_apb.write(addr, data, error);
+    u_apb.write(addr, data, error, strobe);
     if (error) fail("host", model.now, $sformatf("write to %03x answered with pslverr", addr));
   endtask
 
@@ -410,9 +477,21 @@ module tb_top;
   endtask
 
   // Writes one register from the record. The model takes exactly the fields of that register.
+  // Reserved bits carry random values, and a byte that keeps its value may go without its strobe.
   task automatic config_write(logic [ApbAddrW-1:0] addr);
     logic [ApbDataW-1:0] word = config_word(chip_config, addr);
-    apb_write(addr, word);
+    logic [ApbDataW-1:0] held = config_word(model.configuration, addr);
+    logic [ApbDataW-1:0] data = word | (ApbDataW'(pulse_rng.next()) & ~writable_bits(addr));
+    logic [3:0] strobe = 4'hF;
+    for (int b = 0; b < 4; b++)
+      if (word[8*b+:8] == held[8*b+:8] && pulse_rng.chance(0.5)) strobe[b] = 1'b0;
+    strobe_patterns[int'(strobe)]++;
+    if (addr == CtrlAddr && chip_config.master) begin
+      ext_busy_noise = 1'b0;
+      ext_busy = 1'b0;
+      master_written = 1'b1;
+    end
+    apb_write(addr, data, strobe);
     model.configure(config_merge(model.configuration, addr, word));
   endtask
 
@@ -440,6 +519,7 @@ module tb_top;
     foreach (ConfigAddr[i]) config_write(ConfigAddr[i]);
     model.master = chip_config.master;
     config_check("programmed configuration");
+    if (!master_written) ext_busy_noise = 1'b1;
   endtask
 
   // Programs L, W and the late limit, away from any accept.
@@ -461,10 +541,19 @@ module tb_top;
            ));
   endtask
 
-  task automatic reset_chip(int length);
+  // Reset for 1 to twice the given number of cycles, or from shortest cycles on, asserted at any time
+  // within a cycle. The release comes between a rising and a falling edge, so the caller goes on at
+  // the falling edge before the first cycle out of reset, as with a release at that edge.
+  task automatic reset_chip(int length, int shortest = 1);
+    int low_cycles = pulse_rng.range(shortest, 2 * length > shortest ? 2 * length : shortest);
+    #(pulse_rng.range(1, ClockPeriod - 1));
     rst_n = 1'b0;
-    cycles(length);
+    @(negedge clk);
+    cycles(low_cycles - 1);
+    #(pulse_rng.range(ClockPeriod / 2 + 1, ClockPeriod - 1));
     rst_n = 1'b1;
+    @(negedge clk);
+    reset_lengths.push_back(low_cycles);
     chip_config = reset_config();
     u_matrix.clear_golden();
     foreach (region_free[r]) region_free[r] = 0;
@@ -480,11 +569,15 @@ module tb_top;
     until_bin(model.base_high + model.quarantine + model.latency + model.window + 2);
   endtask
 
-  task automatic sync_pulse();
+  // A sync high for 2 to 6 cycles and low for 2 to 6 after it, unless the caller fixes either.
+  task automatic sync_pulse(int high = 0, int low = 0);
+    if (high == 0) high = pulse_rng.range(PulseMin, 6);
+    if (low == 0) low = pulse_rng.range(PulseMin, 6);
     sync_in = 1'b1;
-    cycles(3);
+    cycles(high);
     sync_in = 1'b0;
-    cycles(3);
+    cycles(low);
+    sync_high_cycles[high]++;
   endtask
 
   // Compares the chip's counters with the model after a drain. Where the model leaves an outcome open,
@@ -813,13 +906,16 @@ module tb_top;
       plan_accept_in_bin(old_abs + 2 + model.latency, 0);
       until_bin(old_abs + 2 + model.latency + 10 + 5 * round);
 
-      // hits stamped in the old time base and delivered after the sync
+      // hits stamped in the old time base and delivered after the sync, behind the background hits
+      // that hold their ports
       for (int i = 0; i < NumRegions; i++) begin
-        void'(send(i * RegionCols + 5, 7 * i, model.abs_bin - 2, 9, current() + 40 + 2 * i));
-        void'(send(i * RegionCols + 6, 7 * i, model.abs_bin - 1, 9, current() + 90 + 2 * i));
+        void'(send(i * RegionCols + 5, 7 * i, model.abs_bin - 2, 9, current() + 40 + 2 * i, 1'b0));
+        void'(send(i * RegionCols + 6, 7 * i, model.abs_bin - 1, 9, current() + 90 + 2 * i, 1'b0));
       end
       while (accept_hold > 0 || accept_gap > 0 || current() - model.last_accept_cycle < 12)
       @(negedge clk);
+      // the second round has two syncs at the minimum spacing
+      if (round == 1) sync_pulse(PulseMin, PulseMin);
       sync_pulse();
       sync_abs = model.abs_bin;
 
@@ -1430,6 +1526,37 @@ module tb_top;
           probe_latency.size(), low, high, probe_holds_peak);
   endfunction
 
+  function automatic string spread(int counts[int]);
+    int total = 0;
+    int low = 0;
+    int high = 0;
+    foreach (counts[width]) begin
+      if (total == 0 || width < low) low = width;
+      if (width > high) high = width;
+      total += counts[width];
+    end
+    if (total == 0) return "none";
+    return $sformatf("%0d, %0d to %0d cycles high", total, low, high);
+  endfunction
+
+  function automatic void report_pulses();
+    int low = 0;
+    int high = 0;
+    int writes = 0;
+    foreach (reset_lengths[i]) begin
+      if (i == 0 || reset_lengths[i] < low) low = reset_lengths[i];
+      if (reset_lengths[i] > high) high = reset_lengths[i];
+    end
+    $display("  tower pulses: scheduled accepts %s; direct accepts %s; syncs %s", spread(
+             accept_high_cycles), spread(direct_high_cycles), spread(sync_high_cycles));
+    foreach (strobe_patterns[pattern]) writes += strobe_patterns[pattern];
+    $display("  configuration writes: %0d, with %0d strobe patterns", writes,
+             strobe_patterns.size());
+    if (ext_busy_rises > 0) $display("  ext_busy_i raised %0d times in slave mode", ext_busy_rises);
+    if (reset_lengths.size() > 0)
+      $display("  resets in the test: %0d, %0d to %0d cycles", reset_lengths.size(), low, high);
+  endfunction
+
   // FURTHER TESTS
   // Each file of further tests runs from an initial block of its own, started by the main block for
   // a test name that it does not know. This keeps every test coroutine small enough to compile.
@@ -1491,6 +1618,8 @@ module tb_top;
     if (!$value$plusargs("length=%d", length)) length = 800_000;
     rng = new(longint'(seed));
     config_rng = new(longint'(seed) * 13 + 7);
+    pulse_rng = new(longint'(seed) * 17 + 11);
+    line_rng = new(longint'(seed) * 23 + 17);
     chip_config = reset_config();
     chip_id = 8'(rng.range(1, 254));
     model = new(int'(chip_id));
@@ -1498,6 +1627,7 @@ module tb_top;
     u_matrix.seed(longint'(seed) * 3 + 1);
     u_layers.seed(longint'(seed) * 5 + 2);
     u_serdes.open(test_name, longint'(seed) * 7 + 3);
+    u_apb.seed(longint'(seed) * 19 + 13);
     $display("TEST %s seed %0d chip %0d", test_name, seed, chip_id);
 
     cycles(8);
@@ -1538,6 +1668,7 @@ module tb_top;
 
     model.report(test_name);
     report_probe();
+    report_pulses();
     u_matrix.report();
     $display("  host: %0d accesses; link: %0d words logged, %0d with flipped bits", u_apb.accesses,
              u_serdes.words, u_serdes.flipped_words);

@@ -439,7 +439,7 @@
     trigger.late_limit = 7'd30;
     fork
       begin
-        reset_chip(12);
+        reset_chip(12, 8);
         release_cycle = current();
       end
       begin
@@ -462,7 +462,7 @@
     apb_write(CoincAddr, 32'h0020_0210);
     model_config(CoincAddr, 32'h0020_0210);
     fork
-      reset_chip(9);
+      reset_chip(9, 6);
       begin
         cycles(3);
         host(1'b0, CoincAddr, '0, 4'h0, value);

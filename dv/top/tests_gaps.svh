@@ -248,6 +248,7 @@
   bit busy_history[longint];
   bit accept_last;
   longint noise_coincidences;
+  longint short_busy_pulses;
   longint noise_splits;
   longint noise_announced[longint];
 
@@ -381,16 +382,23 @@
   endtask
 
   // Particles over one to four layers, some through disabled layers, on top of random pulses on
-  // every line, with ext_busy_i raised once.
+  // every line, with ext_busy_i raised once for 100 to 600 cycles and in short pulses of 1 to 8.
   task automatic noise_round(longint length, real noise_rate);
     longint stop = current() + length;
     longint busy_from = current() + length / 3 + rng.below(int'(length / 3));
     longint busy_to = busy_from + rng.range(100, 600);
+    longint short_to = -1;
     u_layers.set_noise(noise_rate);
     while (current() < stop) begin
       @(negedge clk);
       if (current() == busy_from) ext_busy = 1'b1;
       if (current() == busy_to) ext_busy = 1'b0;
+      if (current() == short_to) ext_busy = 1'b0;
+      if (!ext_busy && current() < busy_from - 20 && line_rng.chance(1.0 / 2500.0)) begin
+        ext_busy = 1'b1;
+        short_to = current() + line_rng.range(1, 8);
+        short_busy_pulses++;
+      end
       if (rng.chance(1.0 / 700.0)) begin
         int count = rng.range(1, 4);
         void'(u_layers.particle(rng.range(0, NumLayers - count), count, current() + 2, 2));
@@ -405,7 +413,7 @@
     if (round_length < 5000) round_length = 5000;
     u_matrix.set_traffic(4.0e6, 40, 0.0, 0.0);
     u_serdes.set_ready(100, 4);
-    u_layers.set_shape(2, 12, 2);
+    u_layers.set_shape(1, 12, 2);
     program_config(master_config(40, 4, 50));
     noise_latency = 40;
     branches.push_back(start);
@@ -433,9 +441,9 @@
         fail("layers", model.now, "outcomes still open after the last accept was due");
     expected_vetoes = int'(branches[0].vetoes);
     $display(
-        "  layer noise: %0d coincidences, %0d taken, %0d vetoed, %0d open outcomes, %0d accept_o edges",
+        "  layer noise: %0d coincidences, %0d taken, %0d vetoed, %0d open outcomes, %0d accept_o edges, %0d short ext_busy_i pulses",
         noise_coincidences, branches[0].taken, branches[0].vetoes, noise_splits,
-        model.master_matched);
+        model.master_matched, short_busy_pulses);
     if (branches[0].taken < 20 || branches[0].vetoes < 5)
       fail("test", model.now, "too few accepts or vetoes to judge the coincidence logic");
     drain();

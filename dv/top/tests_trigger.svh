@@ -128,11 +128,14 @@
     while (coinc_plan.size() > 0 || burst_starts.size() > 0 || burst_left > 0) @(negedge clk);
   endtask
 
+  // One accept_i edge outside the scheduler, high for 2 to 6 cycles and low for 2 to 4 after it.
   task automatic pulse_accept_in();
+    int high = pulse_rng.range(PulseMin, 6);
     accept_in = 1'b1;
-    cycles(2);
+    cycles(high);
     accept_in = 1'b0;
-    cycles(2);
+    cycles(pulse_rng.range(PulseMin, 4));
+    direct_high_cycles[high]++;
   endtask
 
   function automatic longint last_planned_accept();
