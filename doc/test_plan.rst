@@ -18,16 +18,30 @@ The chip is surrounded by these models:
   more than 1 us, even for a cluster at the chip edge or two clusters in one region close in time.
 - Each region serves its waiting hits in row-priority order after a readout delay, one hit every two cycles
   at most. A small fraction of hits can be held back 51 to 140 bins, which makes them late or beyond the
-  horizon.
+  horizon. While ``hit_valid_i`` is low, ``hit_i`` carries random bits.
 - The matrix holds the mask latches and one 256-bit shift register per region and answers the configuration
   chain. Hits of pixels whose latch is set are suppressed. Latch upsets can be injected at a given rate.
-- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines at a given rate
-  or period without a hit.
+  ``cfg_data_i`` shows the shift register only in a shift cycle and random bits in every other cycle.
+- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines for 1 to 8
+  cycles at a given rate or period without a hit.
 - The layer fast-OR lines carry particles that cross three or four layers, with a cable delay of 0 to 3
   cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
+- The tower drives ``accept_i`` high for 2 to 6 cycles, and for 7 to 40 cycles in one pulse out of ten,
+  and low for at least 2. Where the next planned accept is closer, the high time is cut so that the
+  accept keeps its cycle. Bursts at the minimum spacing are 2 cycles high and 2 low. ``sync_i`` is high
+  and then low for 2 to 6 cycles each. A check fails the test if any driver holds either line for less
+  than 2 cycles.
+- ``ext_busy_i`` toggles at random in slave mode, for 1 to 3 cycles in a third of the runs and for 4 to
+  600 otherwise, until the test first writes master mode. It must change nothing there.
 - The serializer raises ``link_ready_i`` at random, can stall for a given number of cycles, and flips up to 8
-  code bytes per block. It logs every word as sent and as received in ``<test>.link``.
-- An APB4 host programs the configuration and reads the status registers and the counters.
+  code bytes per block. It logs every word as sent and as received in ``<test>.link``. In reset the
+  ready is random.
+- An APB4 host programs the configuration and reads the status registers and the counters. Between
+  transfers it drives random values on every host input except ``psel_i`` and ``penable_i``. Every
+  access draws ``pprot_i``, and a read draws ``pwdata_i``. A configuration write sets the reserved bits at
+  random and drops the strobe of each byte that keeps its value with a probability of one half.
+- A reset in mid-test is asserted at a random point in a cycle and lasts from 1 cycle to twice the length
+  that the test names. It is released between a rising and a falling clock edge.
 
 Reference model
 ---------------
@@ -228,7 +242,8 @@ Test                     Stimulus                                               
 ``link_stall``           link stopped for 40,000 cycles, events wait far longer      R6
                          than 256 bins
 ``sync_traffic``         sync with an event pending, hits stamped before the sync,   R8, S1, S5
-                         windows before the sync and in the quarantine
+                         windows before the sync and in the quarantine, two syncs
+                         at the minimum spacing of 4 cycles in the second round
 ``reset_traffic``        three resets in mid-traffic, a hit and an APB read in the   reset under traffic
                          first cycle after each, then a ``MASK_DATA`` read during
                          the mask initialization
@@ -288,10 +303,11 @@ Test                     Stimulus                                               
 ``throttle_change``      throttle at 800 cycles and 8 edges with a hot column, warm  throttle settings in
                          columns and light hits and accepts, then the count changed  flight
                          to 12, 5 and 9 and the interval to 1300, 500 and 700
-``layer_noise``          master mode, L = 40, W = 4, random pulses on all 16 layer   coincidence and
-                         lines and particles over one to four layers, four settings  vetoes under noise,
-                         of stretch, layer count, dead time and layer enable, and    CNT_VETO
-                         ``ext_busy_i`` raised once for each
+``layer_noise``          master mode, L = 40, W = 4, random pulses of 1 to 12        coincidence and
+                         cycles on all 16 layer lines and particles over one to      vetoes under noise,
+                         four layers, four settings of stretch, layer count, dead    CNT_VETO
+                         time and layer enable, and ``ext_busy_i`` raised once for
+                         each and in short pulses of 1 to 8 cycles
 ``accept_order``         accepts 8 cycles before to 8 cycles after a sync, then 16   order left free
                          cycles before to 16 cycles after a write of L and W, each
                          offset once with L and W raised and once with them lowered
@@ -446,7 +462,12 @@ Limits of the testbench
   the frame does not show the side of an accept in the band, and the model keeps the lower limit.
 - The specification bounds when an event is read from below only. An accept that takes the lower of two
   late limits but is read as late as the higher one would close is therefore not caught.
-- Apart from ``layer_noise``, master mode is run with clean coincidences on quiet layer lines.
+- Apart from ``layer_noise``, master mode is run with clean coincidences on quiet layer lines, and
+  ``ext_busy_i`` stays low there except where a test raises it on purpose.
+- A reset pulse that falls between two clock edges is not run at the top level, because the model sees
+  the reset only at the edges.
+- The host keeps the spacing that each test gives its accesses, so the idle cycles between transfers
+  are those of the tests' own waits.
 - The specification does not say whether the dead time ends before or after the cycle D cycles after a
   taken coincidence. The directed tests place coincidences one cycle inside or outside, and
   ``layer_noise`` accepts either outcome at exactly D.
