@@ -476,15 +476,30 @@ module tb_top;
       @(negedge clk);
   endtask
 
+  // CONFIGURATION ON THE BUS
+  // Every configuration register as the writes seen on the host port leave it, so that a strobe is
+  // dropped only where the chip holds the byte already, also after writes made around the record.
+  logic [ApbDataW-1:0] bus_config[int];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      foreach (ConfigAddr[i]) bus_config[ConfigAddr[i]] = reset_value(ConfigAddr[i]);
+    end else if (psel && penable && pready && pwrite && !pslverr && bus_config.exists(paddr)) begin
+      bus_config[paddr] = after_write(paddr, bus_config[paddr], pwdata, pstrb);
+    end
+  end
+
   // Writes one register from the record. The model takes exactly the fields of that register.
   // Reserved bits carry random values, and a byte that keeps its value may go without its strobe.
   task automatic config_write(logic [ApbAddrW-1:0] addr);
     logic [ApbDataW-1:0] word = config_word(chip_config, addr);
     logic [ApbDataW-1:0] held = config_word(model.configuration, addr);
     logic [ApbDataW-1:0] data = word | (ApbDataW'(pulse_rng.next()) & ~writable_bits(addr));
+    logic [ApbDataW-1:0] on_bus = bus_config.exists(addr) ? bus_config[addr] : ~word;
     logic [3:0] strobe = 4'hF;
     for (int b = 0; b < 4; b++)
-      if (word[8*b+:8] == held[8*b+:8] && pulse_rng.chance(0.5)) strobe[b] = 1'b0;
+      if (word[8*b+:8] == held[8*b+:8] && word[8*b+:8] == on_bus[8*b+:8] && pulse_rng.chance(0.5))
+        strobe[b] = 1'b0;
     strobe_patterns[int'(strobe)]++;
     if (addr == CtrlAddr && chip_config.master) begin
       ext_busy_noise = 1'b0;
