@@ -31,7 +31,7 @@ The chip is surrounded by these models:
   accept keeps its cycle. Bursts at the minimum spacing are 2 cycles high and 2 low. ``sync_i`` is high
   and then low for 2 to 6 cycles each. A check fails the test if any driver holds either line for less
   than 2 cycles.
-- ``ext_busy_i`` toggles at random in slave mode, for 1 to 3 cycles in a third of the runs and for 4 to
+- ``ext_busy_i`` toggles at random in slave mode, for 1 to 3 cycles in three runs out of ten and for 4 to
   600 otherwise, until the test first writes master mode. It must change nothing there.
 - The serializer raises ``link_ready_i`` at random, can stall for a given number of cycles, and flips up to 8
   code bytes per block. It logs every word as sent and as received in ``<test>.link``. In reset the
@@ -39,9 +39,11 @@ The chip is surrounded by these models:
 - An APB4 host programs the configuration and reads the status registers and the counters. Between
   transfers it drives random values on every host input except ``psel_i`` and ``penable_i``. Every
   access draws ``pprot_i``, and a read draws ``pwdata_i``. A configuration write sets the reserved bits at
-  random and drops the strobe of each byte that keeps its value with a probability of one half.
+  random and drops the strobe of each byte that keeps its value with a probability of one half. The value
+  kept is taken from both the configuration record and the writes seen on the host port.
 - A reset in mid-test is asserted at a random point in a cycle and lasts from 1 cycle to twice the length
-  that the test names. It is released between a rising and a falling clock edge.
+  that the test names. It is released between a rising and a falling clock edge. Where a host access
+  must fall in the reset, ``regs`` keeps it at least 6 or 8 cycles long.
 
 Reference model
 ---------------
