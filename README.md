@@ -111,6 +111,7 @@ requirements.
 | Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
+| Top-level stimulus at the ranges of the specification: `accept_i` 2 to 40 cycles high, `sync_i` 2 to 6, random `ext_busy_i` in slave mode, random values on idle host, matrix and chain inputs, asynchronous resets of 1 cycle and up | 55 of 55 pass at their own seeds, and 53 tests at seed 3000 + line after two testbench faults were fixed (`event_wrap` and `repeat_limit` not run there) | `make top` |
 | Seed sweep of the 53 top-level tests of that time at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Seed sweep of all 55 top-level tests at seeds 3000 + line and 4000 + line of `dv/top/tests.txt` | 110 of 110 runs passed. At seed 4020 `target1_l100_w8` used all 64 hold entries at its peak and put 3,419 of 3,419 hits in frames with no bin truncated, and at seed 3024 `target1_master_mid` drew no cluster into any window (23 in-window hits) | `make top TOP_LIST=<list>`, each line of `dv/top/tests.txt` with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
@@ -379,8 +380,11 @@ that is not run, with its reason.
   all reset rows among them, have not been run at the top level.
 - M02 is caught at the top level only by `accept_expiry`, and M07 only by `census_control` and
   `census_stop_mask`, because the tests check that a column reaches the golden mask within 8 us, not
-  that a census decision reloads it at once. The testbench drives `accept_i` high for exactly 2 cycles,
-  so the longer pulses the specification allows are not run at the top level.
+  that a census decision reloads it at once. The mutant rows have not been run again since the
+  top-level tests drive `accept_i` high for 2 to 40 cycles.
+- The top level runs no reset pulse between two clock edges, because the model sees reset only at the
+  edges. The host keeps each test's own spacing of accesses, and `ext_busy_i` is random only in slave mode
+  and in `layer_noise`.
 - `plt_sync` has one mutant, `plt_tmr_vote` one, and `plt_gf256` and `plt_ram_1p` two each, because no
   further line of theirs matches an operator of the fixed list. The RAM macro wrappers get none.
 - The `plt_rst_sync` assertions sample `rst_ni` at the clock edges, so they check nothing after a reset
