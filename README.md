@@ -113,7 +113,7 @@ requirements.
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Top-level stimulus at the ranges of the specification: `accept_i` 2 to 40 cycles high, `sync_i` 2 to 6, random `ext_busy_i` in slave mode, random values on idle host, matrix and chain inputs, asynchronous resets of 1 cycle and up | 55 of 55 pass at their own seeds, and 53 tests at seed 3000 + line after two testbench faults were fixed (`event_wrap` and `repeat_limit` not run there) | `make top` |
 | Seed sweep of the 53 top-level tests of that time at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
-| Seed sweep of all 55 top-level tests at seeds 3000 + line and 4000 + line of `dv/top/tests.txt` | 110 of 110 runs passed. At seed 4020 `target1_l100_w8` used all 64 hold entries at its peak and put 3,419 of 3,419 hits in frames with no bin truncated, and at seed 3024 `target1_master_mid` drew no cluster into any window (23 in-window hits) | `make top TOP_LIST=<list>`, each line of `dv/top/tests.txt` with its seed replaced |
+| Seed sweep of all 55 top-level tests at seeds 3000 + line and 4000 + line of `dv/top/tests.txt` | 110 of 110 runs passed, with the stimulus before it was widened. At seed 4020 `target1_l100_w8` used all 64 hold entries at its peak and put 3,419 of 3,419 hits in frames with no bin truncated, and at seed 3024 `target1_master_mid` drew no cluster into any window (23 in-window hits) | `make top TOP_LIST=<list>`, each line of `dv/top/tests.txt` with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
 | Line and branch coverage of the RTL | 99.8 % (1,047 of 1,049 points), every cover property hit | `make coverage` |
 | Exclusive list ownership of the hit buffer at 16 entries and 8 bins (2 hold entries, 3-bin hold time-out, walker cut free apart from its release gating), with per-entry owner and rank checks against heads, tails, counts and next pointers | no violation within 8 cycles from reset (bounded, about 2 minutes), and a cover task shows that the bound reaches a full hold table, a time-out on a move and a release, but not an empty free list | `make formal` |
