@@ -569,6 +569,27 @@ module tb_top;
     check_counters();
   endtask
 
+  // CLUSTERS IN WINDOWS
+  // The clusters are what fill the buffers, the hold entries and the sorter, so a target-1 run needs
+  // half the clusters that its length gives on average at the rate of accepts aimed at them, and at
+  // least one, in the windows of framed events.
+  longint clusters_aimed;
+
+  function automatic int clusters_needed(longint length, real aimed_rate);
+    int half = int'(0.5 * aimed_rate * real'(length) / CyclesPerSecond);
+    return half < 1 ? 1 : half;
+  endfunction
+
+  function automatic void check_clusters(int needed);
+    $display(
+        "  clusters: %0d drawn, %0d with an accept aimed at them, %0d in windows of framed events (%0d hits in their bins), %0d needed",
+        model.clusters, clusters_aimed, model.clusters_in_window, model.cluster_bin_hits, needed);
+    if (model.clusters_in_window < needed)
+      fail("test", model.now, $sformatf(
+           "%0d clusters in windows of framed events, %0d needed", model.clusters_in_window, needed
+           ));
+  endfunction
+
   // TRAFFIC
   // Poisson triggers and clusters. A share of the triggers comes from the clusters.
   task automatic traffic(longint length, real trigger_rate, real cluster_rate, int cluster_size,
@@ -584,10 +605,13 @@ module tb_top;
         int cluster_phase;
         model.predict(current() + 1, cluster_abs, cluster_phase);
         u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
+        model.note_cluster(cluster_abs);
         // half of the cluster triggers put the cluster in the oldest window bin, the rest anywhere
-        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0)))
+        if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0))) begin
           plan_accept_in_bin(cluster_abs + (rng.chance(0.5) ? model.window - 1 : rng.below(
                              model.window)) + model.latency, rng.below(BinCycles));
+          clusters_aimed++;
+        end
       end
     end
   endtask
@@ -1372,6 +1396,7 @@ module tb_top;
     wait_live();
     traffic(length, 2.0e4, 5.0e3, 300, 0.25);
     drain();
+    check_clusters(clusters_needed(length, 5.0e3));
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));

@@ -397,6 +397,7 @@ package tb_top_pkg;
 
   // REFERENCE MODEL AND SCOREBOARD
   localparam int DeliveryLimit = 50;  // bins within which the matrix delivers a hit
+  localparam int ClusterEvidence = 100;  // hits that mark a bin as holding a 300-hit cluster
 
   class tb_model;
     // configuration as programmed
@@ -563,6 +564,13 @@ package tb_top_pkg;
     longint resets;
     longint syncs;
 
+    // clusters of the stimulus, by the absolute bin of their stamp
+    int cluster_drawn[longint];
+    bit cluster_framed[longint];
+    longint clusters;
+    longint clusters_in_window;
+    longint cluster_bin_hits;
+
     // counts since the last reset, for the chip's counters
     longint counted[5];
     longint counted_must;
@@ -692,6 +700,11 @@ package tb_top_pkg;
     function bit covered(longint bin_index);
       foreach (pending[i]) if (pending[i].covers(bin_index)) return 1'b1;
       return 1'b0;
+    endfunction
+
+    function void note_cluster(longint bin_index);
+      cluster_drawn[bin_index] = cluster_drawn.exists(bin_index) ? cluster_drawn[bin_index] + 1 : 1;
+      clusters++;
     endfunction
 
     function void mark_truncation(longint bin_index);
@@ -1542,6 +1555,7 @@ package tb_top_pkg;
         bit trunc_allowed = trunc_required || e.lost_possible[k] || e.sync_trunc || (b != null && b.trunc_possible);
         bit late_required = e.sync_late[k] || (b != null && b.late_certain);
         bit late_allowed = late_required || (b != null && b.late_possible);
+        int bin_hits = 0;
         window_bins++;
         truncated_bins += trunc;
         late_bins += late;
@@ -1563,6 +1577,7 @@ package tb_top_pkg;
           tb_hit h = b.hits[j];
           if (h.fate == FateMasked) continue;
           in_window++;
+          bin_hits++;
           if (used.exists(h.id)) begin
             in_window_present++;
             continue;
@@ -1581,7 +1596,18 @@ package tb_top_pkg;
                  h.transfer_cycle
                  ));
         end
+        count_cluster(x, bin_hits);
       end
+    endfunction
+
+    // A drawn cluster counts once, and only if its predicted bin took at least ClusterEvidence hits
+    // at the ports, so that a wrong prediction cannot count.
+    function void count_cluster(longint bin_index, int hits);
+      if (hits < ClusterEvidence || !cluster_drawn.exists(bin_index)) return;
+      if (cluster_framed.exists(bin_index)) return;
+      cluster_framed[bin_index] = 1'b1;
+      clusters_in_window += cluster_drawn[bin_index];
+      cluster_bin_hits += hits;
     endfunction
 
     // Lists one region's stream of a window bin as framed and as transferred.

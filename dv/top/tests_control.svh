@@ -1516,9 +1516,11 @@
       if (rng.chance(trigger_per_cycle)) plan_accept(current() + 1);
       if (rng.chance(cluster_per_cycle)) begin
         u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
+        model.note_cluster(cluster_abs);
         if (rng.chance(correlated_share)) begin
           longint accept_abs = cluster_abs + rng.below(model.window) + model.latency;
           plan_accept_in_bin(accept_abs, rng.below(BinCycles));
+          clusters_aimed++;
         end
       end
 
@@ -1561,6 +1563,7 @@
     census_traffic(length, Dwell);
     census_stop();
     drain();
+    check_clusters(clusters_needed(length, 5.0e3));
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));

@@ -182,9 +182,11 @@
         int cluster_phase;
         model.predict(current() + 1, cluster_abs, cluster_phase);
         u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
+        model.note_cluster(cluster_abs);
         if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0))) begin
           int offset = rng.chance(0.5) ? model.window - 1 : rng.below(model.window);
           plan_coincidence(model.cycle_of(cluster_abs + offset, rng.below(3)));
+          clusters_aimed++;
         end
       end
     end
@@ -211,6 +213,7 @@
     drain();
     report_master();
     report_ratio("target 1");
+    check_clusters(clusters_needed(length, 5.0e3));
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));
@@ -594,10 +597,12 @@
         int cluster_phase;
         model.predict(current() + 1, cluster_abs, cluster_phase);
         u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
-        if (rng.chance(0.25))
-          start = model.cycle_of(
-              cluster_abs + rng.below(model.window) + model.latency, rng.below(BinCycles)
-          );
+        model.note_cluster(cluster_abs);
+        if (rng.chance(0.25)) begin
+          start = model.cycle_of(cluster_abs + rng.below(model.window) + model.latency,
+                                 rng.below(BinCycles));
+          clusters_aimed++;
+        end
       end
       if (start >= 0) begin
         if (start < last_start + 4 * burst_size * burst_period)
@@ -611,6 +616,7 @@
     report_ratio("bursts");
     $display("  bursts: %0d accepts in bursts of %0d, %0d cycles apart", burst_accepts, burst_size,
              burst_period);
+    check_clusters(clusters_needed(length, 0.25 * 5.0e3));
     if (burst_accepts < 20) fail("test", model.now, $sformatf("only %0d accepts", burst_accepts));
   endtask
 
