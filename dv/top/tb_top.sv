@@ -573,20 +573,33 @@ module tb_top;
   // The clusters are what fill the buffers, the hold entries and the sorter, so a target-1 run needs
   // half the clusters that its length gives on average at the rate of accepts aimed at them, and at
   // least one, in the windows of framed events.
+  localparam longint ClusterStep = 20_000;
+  localparam longint DrainReserve = 100_000;
   longint clusters_aimed;
+  int clusters_wanted;
+  longint cluster_extension;
 
   function automatic int clusters_needed(longint length, real aimed_rate);
     int half = int'(0.5 * aimed_rate * real'(length) / CyclesPerSecond);
     return half < 1 ? 1 : half;
   endfunction
 
-  function automatic void check_clusters(int needed);
+  // A run that has aimed accepts at fewer clusters than it needs goes on at the same rates, while
+  // the cycle limit leaves room to drain.
+  function automatic bit clusters_short();
+    return clusters_aimed < clusters_wanted && current() + ClusterStep + DrainReserve < cycle_limit;
+  endfunction
+
+  function automatic void check_clusters();
     $display(
-        "  clusters: %0d drawn, %0d with an accept aimed at them, %0d in windows of framed events (%0d hits in their bins), %0d needed",
-        model.clusters, clusters_aimed, model.clusters_in_window, model.cluster_bin_hits, needed);
-    if (model.clusters_in_window < needed)
+        "  clusters: %0d drawn, %0d with an accept aimed at them, %0d in windows of framed events (%0d hits in their bins), %0d needed, run extended by %0d cycles",
+        model.clusters, clusters_aimed, model.clusters_in_window, model.cluster_bin_hits,
+        clusters_wanted, cluster_extension);
+    if (model.clusters_in_window < clusters_wanted)
       fail("test", model.now, $sformatf(
-           "%0d clusters in windows of framed events, %0d needed", model.clusters_in_window, needed
+           "%0d clusters in windows of framed events, %0d needed",
+           model.clusters_in_window,
+           clusters_wanted
            ));
   endfunction
 
@@ -1388,6 +1401,7 @@ module tb_top;
 
   // Target 1: 20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz.
   task automatic test_target1(int latency, int window, longint length);
+    clusters_wanted = clusters_needed(length, 5.0e3);
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     for (int i = 0; i < 8; i++)
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
@@ -1395,8 +1409,12 @@ module tb_top;
     program_config(base_config(latency, window));
     wait_live();
     traffic(length, 2.0e4, 5.0e3, 300, 0.25);
+    while (clusters_short()) begin
+      traffic(ClusterStep, 2.0e4, 5.0e3, 300, 0.25);
+      cluster_extension += ClusterStep;
+    end
     drain();
-    check_clusters(clusters_needed(length, 5.0e3));
+    check_clusters();
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));

@@ -1499,7 +1499,7 @@
     int spot_row = rng.range(16, NumRows - 17);
     int aimed_inside = 0;
     int aimed_outside = 0;
-    while (current() < stop) begin
+    while (current() < stop || clusters_short()) begin
       longint into;
       longint cluster_abs;
       int cluster_phase;
@@ -1537,6 +1537,7 @@
         aimed_outside++;
       end
     end
+    if (current() > stop) cluster_extension = current() - stop;
     $display("  census: %0d clusters on the watched column inside windows, %0d outside",
              aimed_inside, aimed_outside);
   endtask
@@ -1549,8 +1550,10 @@
     bit must_mask[int];
     bit must_not[int];
     int masked_count;
-    int dwells = int'(length / (BinCycles * Dwell)) + 2;
+    // tracked columns reach as far as a run short of clusters can go on
+    int dwells = int'((cycle_limit - DrainReserve) / (BinCycles * Dwell)) + 2;
 
+    clusters_wanted = clusters_needed(length, 5.0e3);
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_matrix.add_noisy_pixels(NumCols * NumRows / 100, 1.0e5);
     u_serdes.set_ready(90, 8);
@@ -1563,7 +1566,7 @@
     census_traffic(length, Dwell);
     census_stop();
     drain();
-    check_clusters(clusters_needed(length, 5.0e3));
+    check_clusters();
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));

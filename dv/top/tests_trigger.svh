@@ -194,6 +194,7 @@
 
   // Target 1 with the accepts from the coincidence logic.
   task automatic test_target1_master(int latency, int window, longint length);
+    clusters_wanted = clusters_needed(length, 5.0e3);
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     for (int i = 0; i < 8; i++)
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
@@ -205,6 +206,10 @@
     expected_vetoes = 0;
     wait_live();
     master_traffic(length, 2.0e4, 5.0e3, 300, 0.25);
+    while (clusters_short()) begin
+      master_traffic(ClusterStep, 2.0e4, 5.0e3, 300, 0.25);
+      cluster_extension += ClusterStep;
+    end
 
     // A short run can draw fewer than the ten coincidences checked below, so it goes on until it has
     // planned them.
@@ -213,7 +218,7 @@
     drain();
     report_master();
     report_ratio("target 1");
-    check_clusters(clusters_needed(length, 5.0e3));
+    check_clusters();
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));
@@ -579,6 +584,7 @@
     longint stop;
     longint last_start = -100000;
     real burst_per_cycle = 5.0e3 / CyclesPerSecond;
+    clusters_wanted = clusters_needed(length, 0.25 * 5.0e3);
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     for (int i = 0; i < 8; i++)
       u_matrix.add_hot_pixel(rng.below(NumCols), rng.below(NumRows), 1.0e5);
@@ -588,7 +594,7 @@
     wait_live();
     burst_size = 4;
     stop = current() + length;
-    while (current() < stop) begin
+    while (current() < stop || clusters_short()) begin
       longint start = -1;
       @(negedge clk);
       if (rng.chance(burst_per_cycle * 0.75)) start = current() + 1;
@@ -611,12 +617,13 @@
         last_start = start;
       end
     end
+    if (current() > stop) cluster_extension = current() - stop;
     wait_triggers_done();
     drain();
     report_ratio("bursts");
     $display("  bursts: %0d accepts in bursts of %0d, %0d cycles apart", burst_accepts, burst_size,
              burst_period);
-    check_clusters(clusters_needed(length, 0.25 * 5.0e3));
+    check_clusters();
     if (burst_accepts < 20) fail("test", model.now, $sformatf("only %0d accepts", burst_accepts));
   endtask
 
