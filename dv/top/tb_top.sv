@@ -616,7 +616,8 @@ module tb_top;
       if (rng.chance(cluster_per_cycle)) begin
         longint cluster_abs;
         int cluster_phase;
-        model.predict(current() + 1, cluster_abs, cluster_phase);
+        // The matrix stamps a cluster with the bin of the cycle that requests it, not the next one.
+        model.predict(current(), cluster_abs, cluster_phase);
         u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
         model.note_cluster(cluster_abs);
         // half of the cluster triggers put the cluster in the oldest window bin, the rest anywhere

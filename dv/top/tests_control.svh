@@ -1510,7 +1510,7 @@
         spot_row = rng.range(16, NumRows - 17);
       end
       into = current() - dwell_start;
-      model.predict(current() + 1, cluster_abs, cluster_phase);
+      model.predict(current(), cluster_abs, cluster_phase);
 
       // TARGET-1 MIX
       if (rng.chance(trigger_per_cycle)) plan_accept(current() + 1);

@@ -180,7 +180,7 @@
       if (rng.chance(cluster_per_cycle)) begin
         longint cluster_abs;
         int cluster_phase;
-        model.predict(current() + 1, cluster_abs, cluster_phase);
+        model.predict(current(), cluster_abs, cluster_phase);
         u_matrix.cluster(cluster_size, rng.below(NumCols), rng.below(NumRows));
         model.note_cluster(cluster_abs);
         if (rng.chance(correlated * trigger_rate / (cluster_rate > 0.0 ? cluster_rate : 1.0))) begin
@@ -601,7 +601,7 @@
       if (rng.chance(5.0e3 / CyclesPerSecond)) begin
         longint cluster_abs;
         int cluster_phase;
-        model.predict(current() + 1, cluster_abs, cluster_phase);
+        model.predict(current(), cluster_abs, cluster_phase);
         u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
         model.note_cluster(cluster_abs);
         if (rng.chance(0.25)) begin
