@@ -1499,7 +1499,7 @@
     int spot_row = rng.range(16, NumRows - 17);
     int aimed_inside = 0;
     int aimed_outside = 0;
-    while (current() < stop) begin
+    while (current() < stop || clusters_short()) begin
       longint into;
       longint cluster_abs;
       int cluster_phase;
@@ -1510,15 +1510,17 @@
         spot_row = rng.range(16, NumRows - 17);
       end
       into = current() - dwell_start;
-      model.predict(current() + 1, cluster_abs, cluster_phase);
+      model.predict(current(), cluster_abs, cluster_phase);
 
       // TARGET-1 MIX
       if (rng.chance(trigger_per_cycle)) plan_accept(current() + 1);
       if (rng.chance(cluster_per_cycle)) begin
         u_matrix.cluster(300, rng.below(NumCols), rng.below(NumRows));
+        model.note_cluster(cluster_abs);
         if (rng.chance(correlated_share)) begin
           longint accept_abs = cluster_abs + rng.below(model.window) + model.latency;
           plan_accept_in_bin(accept_abs, rng.below(BinCycles));
+          clusters_aimed++;
         end
       end
 
@@ -1535,6 +1537,7 @@
         aimed_outside++;
       end
     end
+    if (current() > stop) cluster_extension = current() - stop;
     $display("  census: %0d clusters on the watched column inside windows, %0d outside",
              aimed_inside, aimed_outside);
   endtask
@@ -1547,8 +1550,10 @@
     bit must_mask[int];
     bit must_not[int];
     int masked_count;
-    int dwells = int'(length / (BinCycles * Dwell)) + 2;
+    // tracked columns reach as far as a run short of clusters can go on
+    int dwells = int'((cycle_limit - DrainReserve) / (BinCycles * Dwell)) + 2;
 
+    clusters_wanted = clusters_needed(length, 5.0e3);
     u_matrix.set_traffic(20.0e6, 40, 0.0, 0.0);
     u_matrix.add_noisy_pixels(NumCols * NumRows / 100, 1.0e5);
     u_serdes.set_ready(90, 8);
@@ -1561,6 +1566,7 @@
     census_traffic(length, Dwell);
     census_stop();
     drain();
+    check_clusters();
     if (u_matrix.readout_slow != 0)
       fail("stimulus", model.now, $sformatf(
            "%0d hits took longer than 1 us to leave the matrix", u_matrix.readout_slow));
