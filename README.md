@@ -333,10 +333,17 @@ that is not run, with its reason.
   find no entry are truncated. `burst_l100_w8` puts 99.85 % of its in-window hits in frames at its own
   seed, 99.76 % to 100 % at six other seeds, every missing hit in a truncated bin, so such bursts miss
   the 99.9 % of target 1.
-- `target1_l100_w8` used all 64 hold entries at its peak at seed 4020 (18 at its own seed), with no bin
-  truncated, so target 1 at L = 100, W = 8 has no hold margin at every seed. `target1_master_mid` requires
-  ten accepts but no cluster, and at seed 3024 no cluster fell in any window, so at some seeds its figure
-  comes from background hits alone.
+- Each target-1 test fails unless at least half the clusters its length gives on average, and at least
+  one, lie in windows of framed events. A run short of aimed clusters goes on in steps of 20,000 cycles
+  while 100,000 cycles remain before its cycle limit, so its run time varies with the seed
+  (`burst_l100_w8` ran 991,798 cycles at seed 3031). At the specified rates about 2 % of the seeds of the
+  250,000-cycle tests and 3 % of those of `burst_l100_w8` would still fall short and fail (a Poisson
+  estimate, not a run).
+- `target1_master` used all 64 hold entries at its own seed and at seed 3023, with 2 bins flagged
+  truncated there and no hit missing, and `target1_l100_w8` used all 64 at seed 4020 (18 at its own seed)
+  with no bin truncated, so target 1 at L = 100, W = 8 has no hold margin at every seed.
+- `accept_expiry`, `sync_traffic` and `sync_coinc` predict the bin of a cluster from the cycle after the
+  one that requests it, so one cluster in eight lands a bin before the bin they aim at.
 - The trailer hit count saturates at 4,095. A frame holds at most the 2,048 hits of the buffers, so the
   saturation is never reached (`trailer_count` runs a frame of 2,048 hits).
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
