@@ -63,9 +63,9 @@ export CORE_UTILIZATION  = 20
 export CORE_ASPECT_RATIO = 2
 endif
 
-# The detailed router of the last plt_buf layout left 19,146 violations after its first pass and
-# passed 22 GB in its second, so its cells are spread further than the target density of the
-# other units.
+# plt_buf is placed at a lower target density than the other units. Its layout at 0.55 was
+# stopped at 22 GB in the second routing pass, and at 0.45 the router needed about the same memory
+# (20.1 GB) but ran to the end.
 ifeq ($(PLT_TOP),plt_buf)
 export PLACE_DENSITY = 0.45
 endif
