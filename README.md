@@ -201,14 +201,14 @@ grids. The slacks below are from OpenSTA on the final database at the per-corner
 | `plt_ctl` | 21,673 | 2,421 | 185.3 / 105.4 | +820 / +36 | +1,112 / +26 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` (on the RTL before the `hit_overflow` interrupt fix) |
 | `plt_trig` | 25,158 | 3,642 | 197.5 / 119.5 | +736 / +13 | +1,113 / +2 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
+| `plt_buf` | 62,008 | 7,995 | 337.6 / 202.9 | +66 / +26 | +918 / +19 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_buf` |
 | `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
-| `plt_buf` | 63,975 placed | 8,006 | 392.8 at WC, clock-tree step | -10.9 / +0.4, worst of both corners after global routing | | 19,146 after the first routing pass, stopped in the second | | `make pnr PNR_UNIT=plt_buf` (stopped, on the RTL before the time base copy) |
 | `plt_match` | | | | | | | | not laid out |
 
-The rows of the five laid-out units come from the sign-off step run again on their final databases after
-it took the per-corner latency, and the layouts themselves are unchanged. Their repair had worked against
-the WC figure of the clock-tree step, which is 3 to 98 ps later than the routed tree at WC because it
-comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
+The rows of `plt_timebase`, `plt_cap`, `plt_ctl`, `plt_trig` and `plt_frame` come from the sign-off step run
+again on their final databases after it took the per-corner latency, and the layouts themselves are
+unchanged. Their repair had worked against the WC figure of the clock-tree step, which is 3 to 98 ps
+later than the routed tree at WC because it comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
 `throttled_o[248]` and `plt_frame` at -42 ps on `derand_level_o`, both outputs, and both pass there now
 (+107 and +130 ps). `plt_frame` still misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the
 address of the derandomizer macro, a path between its own flop and macro that the port clock does not
@@ -216,25 +216,35 @@ touch. Its second run, with 50 ps of hold margin, stopped at the resizer's buffe
 buffers, and the first run of `plt_trig` stopped there too (5,123 hold buffers, design review P6). The
 triplication check passes on the laid-out `plt_ctl`, with all 369 configuration bits kept apart.
 
+`plt_buf` reached the end of the flow on the final RTL at a target density of 0.45. The clock-tree step
+added 111 hold buffers and global routing 183, with no overflow. Detailed routing went from 21,603
+violations after its first pass to 3,757, 2,602, 22, 1, 1 and 0, in 2 hours 16 minutes on 3 threads with
+a peak of 20.1 GB, and the whole flow took 3 hours 37 minutes. At the 435.3 ps of the clock-tree step the
+flow's own figures end at -31 ps of setup at WC and -53 ps of hold at BC. At the routed tree of each corner
+(337.6 ps at WC, 202.9 ps at BC) every figure passes: the worst setup path is `append_i` into the slot
+table (+66 ps) and the worst hold paths are `tb_next_i` into the time base copy at WC (+26 ps) and
+`append_i` into the write data of the hit RAM at BC (+19 ps).
+
+The router's memory follows the pins and the die area of a unit, not its thread count or placement
+density. It routes the die in tiles, a quarter of them per batch, and one batch holds about the whole
+unit until it ends. Over five runs the first pass peaked at about 0.7 GB plus 0.12 GB per 1,000 um^2 of
+die and 0.074 GB per 1,000 cell pins, and the second pass added up to 10 %: `plt_ctl` 6.8 GB, `plt_trig`
+8.3 GB, `plt_mask` 17.2 GB in its first pass, and `plt_buf` 19.3 GB in its first pass on 5 threads at
+density 0.55 (stopped past 22 GB in the second) and 20.1 GB on 3 threads at 0.45. Each large unit so needs the machine to itself.
+
 `plt_mask` did not reach the end of the flow at its first attempt under these constraints. The clock-tree
 step added 2,413 hold buffers, most of them on the address inputs of the mask RAM macros (-99.7 ps before
 repair), and global routing 2,881 more. After global routing the worst setup slack over both corners was
 +34.9 ps and the worst hold slack -1.3 ps. Detailed routing left 12,836 violations after its first pass
 (about 30 minutes on 4 threads) and was killed by the kernel for memory in its second, at 17.6 GB, while
-the netlist tests ran beside it.
+the netlist tests ran beside it. By the fit above it should need 18.5 to 20 GB alone (an estimate).
 
-`plt_buf` was last laid out before it kept its own copy of the time base. That run added 83 hold
-buffers at the clock tree and 180 at global routing, and after global routing (no overflow) the worst
-setup slack was -10.9 ps at WC, from `tb_i` through 23 cells into the next pointers, 1,676 ps after the
-600 ps input delay. Detailed routing left 19,146 violations after its first pass (59 minutes, 19.3 GB peak
-on 5 threads) and passed 22 GB in its second, so it was stopped. With the copy, `plt_buf` synthesized
-alone has +1,762 ps at WC before placement from `tb_next_i`, +604 ps from `append_i` (through the slot
-select and the tail decode into the next pointers), +758 ps from `walk_req_i` and +1,124 ps between
-registers. The first layout lost about 590 ps on the `tb_i` path against that kind of figure, so
-`append_i` is the path at risk. `plt_match` (about 77,000 cells) has not been laid out. Synthesized alone
-with its copy, its worst slack at WC before placement is +841 ps (`accept_room_o`), +934 ps from
-`accept_i` and +1,302 ps between registers. Both need the machine to themselves for about three hours
-each. Area includes the RAM macros.
+`plt_match` (about 77,000 cells) has not been laid out. By the same fit, with an estimated 280,000 to
+300,000 cell pins, its first routing pass would need 25 to 27 GB, more than this 24 GB machine has, and no
+setting of the flow lowers that far. It would need to be split into blocks of under about 190,000 pins,
+or routed on a machine with 32 GB. Synthesized alone with its time base copy, its worst slack at WC before
+placement is +841 ps (`accept_room_o`), +934 ps from `accept_i` and +1,302 ps between registers. Area
+includes the RAM macros.
 
 ### Netlist tests
 
@@ -264,10 +274,10 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- The layouts are incomplete. `plt_buf` and `plt_match` have not been laid out on the final RTL, `plt_ctl`
-  was laid out before the one-stage change of its `hit_overflow` interrupt source, the
-  `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses hold at BC by 2.6 ps, as the
-  section above says.
+- The layouts are incomplete. `plt_match` has not been laid out and would not fit in this machine's
+  memory as one unit, `plt_ctl` was laid out before the one-stage change of its `hit_overflow` interrupt
+  source, the `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses hold at BC by
+  2.6 ps, as the section above says.
 - The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
   under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
   violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
@@ -276,15 +286,11 @@ that is not run, with its reason.
   macro (`make pnr PNR_UNIT=plt_frame`, best of two runs). Its second run, with 50 ps of hold margin,
   stopped at the resizer's buffer limit.
 - The layouts repair timing against one port clock latency, the WC figure of the clock-tree step from
-  placement parasitics, while the sign-off times each corner at its routed tree. Input hold at BC is
-  then +10 ps in `plt_frame` and +16 ps in `plt_trig`, and WC hold +7 ps in `plt_frame`. The mean arrival
-  also hides the spread of the far unit's tree, whose earliest registers take from these margins.
-- The `plt_buf` layout missed setup at its first attempt under the current constraints, on the RTL before
-  its time base copy: -10.9 ps at WC after global routing, from `tb_i` into the next pointers, and 19,146
-  router violations after the first detailed-routing pass, where it was stopped at 22 GB. Under the
-  earlier constraints it missed twice (-1 ps after global routing, 20,386 violations after the first
-  pass). With the copy, `append_i` has the least slack before placement (+604 ps), about what `tb_i` had
-  before the layout that missed.
+  placement parasitics, while the sign-off times each corner at its routed tree. `plt_buf` passes only
+  at the routed tree, and at the clock-tree figure it ends at -31 ps of setup at WC and -53 ps of hold at
+  BC. Input hold at BC is +10 ps in `plt_frame`, +16 ps in `plt_trig` and +19 ps in `plt_buf`, and WC hold
+  +7 ps in `plt_frame`. The mean arrival also hides the spread of the far unit's tree, whose earliest
+  registers take from these margins.
 - The boundary check of `make synth` reads the synthesized netlist. A unit layout holds the part of a
   path that passed there only to its own budget of 1,800 ps, so the check does not bound the layouts. A
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
