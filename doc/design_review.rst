@@ -346,8 +346,8 @@ the new constraints, and P7 of a reading of the sign-off script.
        repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
      - ``make pnr PNR_UNIT=plt_ctl`` (port clock latency 226.0 ps), ``make pnr PNR_UNIT=plt_timebase``
        (87.6 ps) and ``make pnr PNR_UNIT=plt_cap`` (121.4 ps), each with setup and hold met at WC and BC.
-       ``make pnr PNR_UNIT=plt_buf``, on the RTL before its time base copy, added 83 hold buffers after
-       the clock tree (392.8 ps).
+       ``make pnr PNR_UNIT=plt_buf`` added 111 hold buffers after the clock tree (435.3 ps) against 694,
+       and meets setup and hold at both corners.
    * - P2
      - No clock uncertainty was set, so every slack figure had no margin for jitter or for the tree of
        the assembled block.
