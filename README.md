@@ -87,13 +87,13 @@ requirements.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (L = 50, W = 4), `target1_mid` (L = 75, W = 6) and `target1_l100_w8`, with accepts on `accept_i` | `make top` |
-| 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,306 hits, L = 100, W = 8) and `target1_master_mid` (3,058 hits, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
-| 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,292 of 1,294 hits (99.85 %), 1 of 288 window bins flagged truncated and both missing hits in it, all 64 hold entries in use | `make top-burst_l100_w8` |
+| 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (1,217 hits, 4 clusters in windows, L = 50, W = 4), `target1_mid` (1,530 hits, 5 clusters, L = 75, W = 6) and `target1_l100_w8` (3,079 hits, 10 clusters), with accepts on `accept_i` | `make top` |
+| 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,602 hits, 5 clusters, L = 100, W = 8) and `target1_master_mid` (3,357 hits, 11 clusters, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
+| 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,296 of 1,298 hits (99.85 %), 1 of 288 window bins flagged truncated and both missing hits in it, all 64 hold entries in use, 1 cluster in a window | `make top-burst_l100_w8` |
 | 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 8,538 master accepts, L from 25 to 100 | `make unit-trig` |
 | 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 655 of 655 noisy pixels masked, 0 of 64,881 quiet pixels masked, all 256 columns over three sweeps (dwell 2,500 bins, threshold 1), about 6 minutes | `make target3-full` |
 | 3, first 64 columns (in CI) | as above | 166 of 166 noisy pixels masked, 0 of 64,881 quiet pixels masked | `make unit-mask` |
-| 3, census under target-1 traffic with 1 % noisy pixels and clusters in the watched column | no quiet pixel masked | 0 of 2,026 quiet pixels of the watched columns masked, 16 of 16 pixels that must be masked masked, 6 left open near dwell edges | `make top-census_top` |
+| 3, census under target-1 traffic with 1 % noisy pixels and clusters in the watched column | no quiet pixel masked | 0 of 2,282 quiet pixels of the watched columns masked, 17 of 17 pixels that must be masked masked, 5 left open near dwell edges | `make top-census_top` |
 | 4. Repair of a single mask latch upset | within 8 us | worst 1,121 cycles (2.8 us) over 400 upsets, 2,205 cycles (5.5 us) with the host rewriting one column without pause | `make unit-mask` |
 
 | Extraction figure | Design figure | Measured | Make target |
@@ -122,7 +122,7 @@ requirements.
 | Mutants (105 one-line faults on 31 RTL files, 40 control, 40 data and 25 reset, `mutants/table.csv`, deliberate test bugs applied to copies) | 93 killed by the test named in their row, 10 proved equivalent (`make mutants-equiv`), 2 equivalent by reading (M58, M59); rows that do not build or whose lines are gone are in `mutants/removed.csv` | `make mutants` |
 | Mutants at the top level, 18 control and data rows, one per unit file (deliberate test bugs applied to copies) | 18 killed: 8 first by an RTL assertion, 9 by a testbench check and 1 by the cycle watchdog alone. With the RTL assertions removed in a copy, the 8 are still killed by a check at the ports | `make mutants-top MUTANT_IDS="M02 M05 M07 M11 M17 M23 M25 M26 M27 M31 M37 M43 M64 M83 M86 M91 M93 M106"` |
 
-The figures of `make top` come from short runs of 900 to 3,000 in-window hits each, which cannot resolve
+The figures of `make top` come from short runs of 1,200 to 3,400 in-window hits each, which cannot resolve
 99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
 gives 12,383 of 12,383 in-window hits in its 197 frames on the rebuilt extraction path, with no bin
 flagged, at most 22 of 64 hold entries in use and all 355 link blocks decoded.
