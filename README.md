@@ -312,7 +312,9 @@ that is not run, with its reason.
   compiler cache. `make test` and `make coverage` build and run every test on two models and take about 76
   of those minutes, and `make mutants` about 36. On all 8 cores, with little else
   running, a clean clone (README aside) passed in 22 minutes with 155 minutes of CPU
-  time. It has not been measured on a quiet 2-core machine.
+  time. With the cluster checks and the widened stimulus, a clean clone passed in 45 minutes on four
+  cores (`taskset -c 0-3`) beside two layouts, with 163 minutes of CPU time. It has not been measured on a
+  quiet 2-core machine.
 - The unbounded proof of buffer list conservation is a miss. k-induction (yices, bitwuzla, z3, boolector)
   and abc pdr stayed undecided in two attempts on the owner and rank checks, because the induction step
   needs sums over the counts of lists picked by a symbolic bin or hold index. The bounded run reaches 8
