@@ -124,8 +124,8 @@ requirements.
 
 The figures of `make top` come from short runs of 1,200 to 3,400 in-window hits each, which cannot resolve
 99.9 % alone. The long run `make top TOP_LIST=dv/top/long_tests.txt` (`target1_long`, 10 ms of chip time)
-gives 12,383 of 12,383 in-window hits in its 197 frames on the rebuilt extraction path, with no bin
-flagged, at most 22 of 64 hold entries in use and all 355 link blocks decoded.
+gives 13,287 of 13,287 in-window hits in its 197 frames, with 42 clusters in windows, no bin flagged, at
+most 24 of 64 hold entries in use and all 370 link blocks decoded.
 Coverage is Verilator line coverage, which counts the branches of `if` and `case` but does not instrument
 continuous assignments, so the figure overstates how much combinational logic the tests exercise.
 
