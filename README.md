@@ -138,7 +138,9 @@ keeps every unit (`plt_timebase`, `plt_cap`, `plt_buf`, `plt_match`, `plt_frame`
 as instances. The netlist so has the unit boundaries of the unit layouts, each region unit is synthesized
 once, and the three voters of every configuration bit stay apart. `syn/sta.tcl` then reads the flow's
 reports and checks that each of the 369 configuration bits keeps three flops, each reloaded only through
-its own voter, with no net shared between the three paths.
+its own voter, with no net shared between the three paths. The figures below and the netlist tests are
+from the RTL before `plt_ctl` took its `hit_overflow` interrupt source one register stage earlier, the
+last change to the RTL, which `make synth` has not been run on.
 
 | Figure | `make synth` |
 |---|---|
@@ -173,8 +175,9 @@ On the final RTL no boundary net is over. The worst part in a driving unit is 97
 from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
 time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
 Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
-`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests of that time give the same chip outputs in every cycle on
-the RTL with and without the copies (port logs of `+port_log`, compared at the default seeds).
+`plt_match` and 950 ps in `plt_buf`). The 54 top-level tests of that time give the same chip outputs in
+every cycle on the RTL with and without the copies (port logs of `+port_log`, compared at the default
+seeds).
 
 The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
 each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
