@@ -344,7 +344,7 @@ the new constraints, and P7 of a reading of the sign-off script.
      - Ports are timed against the virtual clock ``clk_ports``. After the clock tree is built, its source
        latency is set to the mean insertion delay of the unit's own tree at WC, and only then is timing
        repaired. ``syn/sta.tcl`` reads the latency back and fails when it is missing.
-     - ``make pnr PNR_UNIT=plt_ctl`` (port clock latency 226.0 ps), ``make pnr PNR_UNIT=plt_timebase``
+     - ``make pnr PNR_UNIT=plt_ctl`` (port clock latency 218.2 ps), ``make pnr PNR_UNIT=plt_timebase``
        (87.6 ps) and ``make pnr PNR_UNIT=plt_cap`` (121.4 ps), each with setup and hold met at WC and BC.
        ``make pnr PNR_UNIT=plt_buf`` added 111 hold buffers after the clock tree (435.3 ps) against 694,
        and meets setup and hold at both corners.

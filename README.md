@@ -201,16 +201,17 @@ grids. The slacks below are from OpenSTA on the final database at the per-corner
 |---|---|---|---|---|---|---|---|---|
 | `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_ctl` | 21,673 | 2,421 | 185.3 / 105.4 | +820 / +36 | +1,112 / +26 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` (on the RTL before the `hit_overflow` interrupt fix) |
+| `plt_ctl` | 21,156 | 2,387 | 181.4 / 101.8 | +761 / +32 | +1,110 / +28 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` |
 | `plt_trig` | 25,158 | 3,642 | 197.5 / 119.5 | +736 / +13 | +1,113 / +2 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
 | `plt_buf` | 62,008 | 7,995 | 337.6 / 202.9 | +66 / +26 | +918 / +19 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_buf` |
 | `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_match` | | | | | | | | not laid out |
 
-The rows of `plt_timebase`, `plt_cap`, `plt_ctl`, `plt_trig` and `plt_frame` come from the sign-off step run
-again on their final databases after it took the per-corner latency, and the layouts themselves are
-unchanged. Their repair had worked against the WC figure of the clock-tree step, which is 3 to 98 ps
+The rows of `plt_timebase`, `plt_cap`, `plt_trig` and `plt_frame` come from the sign-off step run again on
+their final databases after it took the per-corner latency, and the layouts themselves are unchanged.
+`plt_ctl` was laid out again on the final RTL with the current sign-off (1,597 + 690 hold buffers with
+its 50 ps margin, detailed routing to no violation in five passes at a peak of 6.2 GB). Their repair had worked against the WC figure of the clock-tree step, which is 3 to 98 ps
 later than the routed tree at WC because it comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
 `throttled_o[248]` and `plt_frame` at -42 ps on `derand_level_o`, both outputs, and both pass there now
 (+107 and +130 ps). `plt_frame` still misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the
@@ -278,9 +279,8 @@ Each line is a missed target, a weakness found by a test, a review or by reading
 that is not run, with its reason.
 
 - The layouts are incomplete. `plt_match` has not been laid out and would not fit in this machine's
-  memory as one unit, `plt_ctl` was laid out before the one-stage change of its `hit_overflow` interrupt
-  source, the `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses hold at BC by
-  2.6 ps, as the section above says.
+  memory as one unit, the `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses
+  hold at BC by 2.6 ps, as the section above says.
 - The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
   under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
   violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
