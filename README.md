@@ -138,17 +138,17 @@ keeps every unit (`plt_timebase`, `plt_cap`, `plt_buf`, `plt_match`, `plt_frame`
 as instances. The netlist so has the unit boundaries of the unit layouts, each region unit is synthesized
 once, and the three voters of every configuration bit stay apart. `syn/sta.tcl` then reads the flow's
 reports and checks that each of the 369 configuration bits keeps three flops, each reloaded only through
-its own voter, with no net shared between the three paths. The figures below and the netlist tests are
-from the RTL before `plt_ctl` took its `hit_overflow` interrupt source one register stage earlier, the
-last change to the RTL, which `make synth` has not been run on.
+its own voter, with no net shared between the three paths. The figures below are from the final RTL. The
+netlist tests ran on the netlist before `plt_ctl` took its `hit_overflow` interrupt source one register
+stage earlier, the last change to the RTL, and have not been run again.
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 637,836 |
-| Flops | 74,786 |
+| Cells | 637,855 |
+| Flops | 74,785 |
 | RAM macros | 19 |
-| Area | 92,975 um^2 |
-| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,567 ps |
+| Area | 92,973 um^2 |
+| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,539 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
 | Boundary nets that no unit layout bounds | 0 of 2,300 |
 | Kept unit instances with cells | 22 of 22 |
