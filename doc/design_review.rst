@@ -353,7 +353,7 @@ the new constraints, and P7 of a reading of the sign-off script.
        the assembled block.
      - medium
      - 100 ps setup and 20 ps hold uncertainty on both clocks.
-     - ``make synth``: worst setup slack +980 ps at WC and +1,567 ps at BC before placement. Its boundary
+     - ``make synth``: worst setup slack +980 ps at WC and +1,539 ps at BC before placement. Its boundary
        check reads the setup uncertainty of both clocks back and fails without it. Both stages of
        ``syn/sta.tcl`` read the setup and hold uncertainty of both clocks back and fail below 100 and
        20 ps.

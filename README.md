@@ -252,7 +252,7 @@ includes the RAM macros.
 
 ### Netlist tests
 
-`make gate-x` passes on the netlist of the final RTL from `make synth`. Started from unknown state in
+`make gate-x` passes on the netlist of `make synth` before the `plt_ctl` interrupt change. Started from unknown state in
 Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
 known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist
 before an earlier control fix it failed, because `cfg_data_o` was not low in reset.
