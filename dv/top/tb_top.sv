@@ -355,24 +355,20 @@ module tb_top;
   int accept_run = PulseMin;
   int sync_run = PulseMin;
 
+  function automatic void check_line(string name, bit line, ref bit level, ref int run);
+    if (line != level) begin
+      if (run < PulseMin)
+        fail("stimulus", model.now, $sformatf("%s %s for %0d cycles", name, level ? "high" : "low", run));
+      run = 0;
+    end
+    level = line;
+    run++;
+  endfunction
+
   always @(posedge clk) begin
     if (model != null) begin
-      if (accept_in != accept_level) begin
-        if (accept_run < PulseMin)
-          fail("stimulus", model.now, $sformatf(
-               "accept_i %s for %0d cycles", accept_level ? "high" : "low", accept_run));
-        accept_run = 0;
-      end
-      if (sync_in != sync_level) begin
-        if (sync_run < PulseMin)
-          fail("stimulus", model.now, $sformatf(
-               "sync_i %s for %0d cycles", sync_level ? "high" : "low", sync_run));
-        sync_run = 0;
-      end
-      accept_level = accept_in;
-      sync_level   = sync_in;
-      accept_run++;
-      sync_run++;
+      check_line("accept_i", accept_in, accept_level, accept_run);
+      check_line("sync_i", sync_in, sync_level, sync_run);
     end
   end
 
