@@ -38,9 +38,9 @@ module plt_coinc
   localparam int unsigned EchoW = $clog2(AcceptPulseCycles + EchoQuietCycles);
 
   logic [NumLayers-1:0] layer_sync;
-  logic [NumLayers-1:0] layer_gated;
   logic [NumLayers-1:0] layer_last_q;
   logic [NumLayers-1:0] layer_rise;
+  logic [NumLayers-1:0] fresh_q;  // stretch started by an edge in the cycle before
   logic [StretchW-1:0] stretch_cycles;
   logic [NumLayers-1:0][StretchW-1:0] stretch_count_q;
   logic [NumLayers-1:0] stretched;
@@ -48,7 +48,11 @@ module plt_coinc
   logic [NumLayers-2:0] pair;
   logic [NumLayers-3:0] triple;
   logic [NumLayers-4:0] quad;
+  logic [NumLayers-2:0] pair_fresh;
+  logic [NumLayers-3:0] triple_fresh;
+  logic [NumLayers-4:0] quad_fresh;
   logic group_any;
+  logic group_fresh;
   logic group_last_q;
   logic coinc_q;
 
@@ -90,8 +94,9 @@ module plt_coinc
       .q_o   (layer_sync)
   );
 
-  assign layer_gated = layer_sync & layer_enable_i;
-  assign layer_rise  = layer_gated & ~layer_last_q;
+  // The edge is taken on the raw line, so enabling a layer whose line is already high starts no
+  // stretch.
+  assign layer_rise = layer_sync & ~layer_last_q & layer_enable_i;
 
   // STRETCH
   always_comb begin
@@ -107,9 +112,11 @@ module plt_coinc
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       layer_last_q <= '0;
+      fresh_q <= '0;
       stretch_count_q <= '0;
     end else begin
-      layer_last_q <= layer_gated;
+      layer_last_q <= layer_sync;
+      fresh_q <= layer_rise;
       for (int unsigned l = 0; l < NumLayers; l++) begin
         if (layer_rise[l]) begin
           stretch_count_q[l] <= stretch_cycles;
@@ -127,25 +134,34 @@ module plt_coinc
   end
 
   // COINCIDENCE
+  // A group counts only when one of its layers has just started its stretch from an edge. A group
+  // completed by a write of the group size, the stretch or the layer enables has no such layer,
+  // so a register write never makes a coincidence.
   always_comb begin
     for (int unsigned l = 0; l < NumLayers - 1; l++) begin
       pair[l] = stretched[l] && stretched[l+1];
+      pair_fresh[l] = pair[l] && (fresh_q[l] || fresh_q[l+1]);
     end
     for (int unsigned l = 0; l < NumLayers - 2; l++) begin
       triple[l] = pair[l] && stretched[l+2];
+      triple_fresh[l] = triple[l] && (fresh_q[l] || fresh_q[l+1] || fresh_q[l+2]);
     end
     for (int unsigned l = 0; l < NumLayers - 3; l++) begin
       quad[l] = triple[l] && stretched[l+3];
+      quad_fresh[l] = quad[l] && (fresh_q[l] || fresh_q[l+1] || fresh_q[l+2] || fresh_q[l+3]);
     end
   end
 
   always_comb begin
     if (coinc_layers_i <= 3'd2) begin
-      group_any = |pair;
+      group_any   = |pair;
+      group_fresh = |pair_fresh;
     end else if (coinc_layers_i == 3'd3) begin
-      group_any = |triple;
+      group_any   = |triple;
+      group_fresh = |triple_fresh;
     end else begin
-      group_any = |quad;
+      group_any   = |quad;
+      group_fresh = |quad_fresh;
     end
   end
 
@@ -155,7 +171,7 @@ module plt_coinc
       coinc_q <= 1'b0;
     end else begin
       group_last_q <= group_any;
-      coinc_q <= group_any && !group_last_q;
+      coinc_q <= group_fresh && !group_last_q;
     end
   end
 

@@ -26,6 +26,7 @@ module plt_fastor
   logic [NumCols-1:0] col_open;
   logic [NumGroups-1:0] group_or_q;
   logic fast_or_q;
+  logic fast_or_last_q;
 
   logic restart_q;
   logic [IntervalW-1:0] interval_count_q;
@@ -51,15 +52,19 @@ module plt_fastor
   // OR TREE
   assign col_open = col_sync & ~col_mask_i & ~throttled_q;
 
+  // A pulse is held for a second cycle, so that a tower that samples fast_or_o through its own
+  // synchronizer on a clock of another phase cannot miss it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       group_or_q <= '0;
-      fast_or_q  <= 1'b0;
+      fast_or_q <= 1'b0;
+      fast_or_last_q <= 1'b0;
     end else begin
       for (int unsigned g = 0; g < NumGroups; g++) begin
         group_or_q[g] <= |col_open[g*GroupCols+:GroupCols];
       end
-      fast_or_q <= |group_or_q;
+      fast_or_q <= (|group_or_q) || (fast_or_q && !fast_or_last_q);
+      fast_or_last_q <= fast_or_q;
     end
   end
 
@@ -121,6 +126,7 @@ module plt_fastor
   // ASSERTIONS
   `PLT_ASSERT(hot_column_spent_budget, (hot_q & ~budget_empty) == '0)
   `PLT_ASSERT(throttle_off_clears, !$past(throttle_enable_i) |-> throttled_q == '0)
+  `PLT_ASSERT(fast_or_two_cycles, $rose(fast_or_q) |=> fast_or_q)
   `PLT_ASSERT_KNOWN(fast_or_known, fast_or_q)
   `PLT_ASSERT_KNOWN(throttled_known, throttled_q)
 

@@ -194,6 +194,8 @@ module tb_trig;
   longint resets_in_flight;
   longint throttle_events;
   longint fast_or_cycles;
+  logic model_fast_or;  // expected fast_or_o of the last cycle
+  logic model_fast_or_last;  // and of the cycle before
   longint offset_min;
   longint offset_max;
   int flight_max;
@@ -318,10 +320,16 @@ module tb_trig;
           || (throttled != '0)) begin
         fail("outputs not quiet in reset");
       end
+      model_fast_or = 1'b0;
+      model_fast_or_last = 1'b0;
       return;
     end
 
-    expect_fast_or = |(col_hist[slot(cyc-FastOrCycles)] & open_hist[slot(cyc-SyncCycles)]);
+    // every fast_or_o pulse lasts at least 2 cycles
+    expect_fast_or = |(col_hist[slot(cyc-FastOrCycles)] & open_hist[slot(cyc-SyncCycles)])
+        || (model_fast_or && !model_fast_or_last);
+    model_fast_or_last = model_fast_or;
+    model_fast_or = expect_fast_or;
     if (fast_or !== expect_fast_or)
       fail($sformatf("fast_or_o %b, expected %b", fast_or, expect_fast_or));
     if (fast_or) fast_or_cycles++;
