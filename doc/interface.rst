@@ -19,11 +19,13 @@ There is one clock, ``clk_i``, at 400 MHz (2.5 ns). Every other rate is an enabl
 - A time bin is 8 cycles (20 ns). The bin counter is 8 bits and wraps after 256 bins (5.12 us).
 - A link word slot is 40 cycles (10 Mword/s, 320 Mb/s).
 
-``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the chip is in
-reset no port accepts a transfer. ``hit_ready_o``, ``pready_o`` and ``link_valid_o`` are low, and the
+``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. If ``rst_ni`` is first
+sampled high at the end of cycle r, the chip is out of reset from cycle r + 2. While the chip is in reset no
+port accepts a transfer. ``hit_ready_o``, ``pready_o`` and ``link_valid_o`` are low, and the
 configuration chain outputs are low. The region ports stay closed after reset until the golden mask is
 initialized (256 cycles). A host access to the golden mask in that time waits for the end of the
-initialization. A transfer offered in the first cycle in which a ready is high is taken normally.
+initialization. A transfer offered in the first cycle in which a ready is high is taken normally. An
+``accept_i`` or ``sync_i`` that is high as reset ends counts as a rising edge.
 
 Ports
 -----
@@ -60,6 +62,9 @@ Port                   Direction  Width   Description
 ``irq_o``              out        1       Interrupt, level
 =====================  =========  ======  =====================================================
 
+``col_or_i`` and ``layer_or_i`` must stay high and then low for at least 2 cycles each, as ``accept_i`` and
+``sync_i`` must. A shorter pulse, or a shorter low gap between two pulses, may be missed.
+
 Time base
 ---------
 
@@ -73,8 +78,9 @@ bin. ``sync_i`` must stay high and then low for at least 2 cycles each.
 
 The chip counts the bins since the last sync, starting from 0 at the sync. After a reset, the count starts
 when the region ports open. For a quarantine of Q bins after a sync or after the ports open, no bin is
-live. Q is the larger of the late limit at that moment and 50 bins, the 1 us within which the matrix
-delivers a hit. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
+live. Q is the larger of the late limit and 50 bins (the 1 us within which the matrix delivers a hit). The
+late limit is taken in the cycle before bin 0 is shown after a sync, and two cycles before the ports open
+after a reset. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
 bins that are not live are dropped, and a window bin that is not live is flagged truncated.
 
 This rule keeps hits stamped in the old time base out of every frame, because the matrix can still deliver
