@@ -131,15 +131,22 @@ change of L cannot reach a coincidence in flight, because it waits until none is
 - **Slave mode.** Each rising edge of ``accept_i`` is one accept. ``accept_i`` must stay high and then low
   for at least 2 cycles each. The accept bin is the bin shown on ``bin_gray_o`` in the cycle at whose end
   ``accept_i`` is first sampled high. ``accept_o`` stays low.
-- **Master mode.** The 16 ``layer_or_i`` lines are synchronized, gated by the layer enable mask, and each
-  is stretched for the programmed 1 to 32 cycles from its rising edge. A coincidence is the first cycle in
-  which n adjacent layers (n from 2 to 4) are stretched together. A disabled layer never fires, so it
-  breaks every group that spans it. A coincidence is vetoed
-  during the dead time of the previous taken coincidence, while ``busy_o`` or ``ext_busy_i`` is high, and
-  while a latency or mode change is pending. ``accept_o`` rises exactly 8L cycles after the cycle at whose
-  end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept bin is
-  the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
-  ``accept_i`` is ignored.
+- **Master mode.** The 16 ``layer_or_i`` lines are synchronized and gated by the layer enable mask. Only a
+  rising edge of an enabled line starts its stretch, which lasts the programmed 1 to 32 cycles. Because the
+  stretch is counted from the sampled edge, edges that reach the pins together can start their stretches a
+  cycle apart. A coincidence is the first cycle in which n adjacent layers (n from 2 to 4) are stretched
+  together, and it needs the edge that completes its group. A register write (of ``COINC``,
+  ``layer_enable`` or ``mode``) therefore never makes one. A group that completes while another group is
+  complete makes no new coincidence. A disabled layer never fires, so it breaks every group that spans it.
+
+  A coincidence is vetoed while ``busy_o`` or ``ext_busy_i`` is high, while a latency or mode change is
+  pending, and in the D - 1 cycles after the previous taken coincidence, where D is the dead time in force
+  when that one was taken. A coincidence is taken, vetoed or ignored according to the mode in force four
+  cycles after its completing edge was sampled. ``accept_o`` rises exactly 8L cycles after the cycle at
+  whose end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept
+  bin is the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
+  ``accept_i`` is ignored, except that while a change is pending each of its rising edges is counted in
+  ``CNT_VETO``, with no event number.
 - While a change of mode or of L is pending, every coincidence and every rising edge of ``accept_i`` is
   vetoed and counted in ``CNT_VETO``. A change takes effect only when no coincidence is in flight. In
   slave mode the delay line is empty, so a change made in slave mode takes effect at once.
