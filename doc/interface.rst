@@ -167,11 +167,21 @@ never appears on ``accept_o``, takes no event number either, because no other ch
 is an accept, and none is counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
-mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
-programmed number of rising edges in a throttle interval is removed from the OR for the next interval.
+mask and the columns throttled as hot. It rises in the fourth cycle after the cycle at whose end an open
+column line is first sampled high, and falls in the fourth cycle after the cycle at whose end the last open
+line is first sampled low. It follows a ``COL_MASK`` write, or a column's throttle, from the second cycle
+after the write or the throttle is in force. After each rise it stays high for at least 2 cycles, even if
+the lines fall or are masked sooner, to meet the 2-cycle rule of the tower's layer input that it feeds.
+
+A column with more than the programmed number of rising edges in a throttle interval is removed from the OR
+for the next interval. Throttle intervals run back to back from reset. A new interval length applies to the
+running interval, and a new count applies from the next one. Edges are counted even while
+``throttle_enable`` is clear. A column that went over its count in the interval in which the throttle is
+enabled is therefore throttled at the end of that interval.
 
 ``busy_o`` is high while the derandomizer holds more than 1,536 words or the trigger queue holds 12 or more
-events.
+events. The word count includes the trailer word that a frame reserves when its body ends, before the
+trailer is written at the seal.
 
 Events and frames
 -----------------
