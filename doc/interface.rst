@@ -197,7 +197,8 @@ and W with the window-unknown flag set.
 The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync and no
 vetoed ``accept_i`` edge have come since the youngest event held was accepted, and that event has fewer
 than 65,535 repeats. Otherwise it takes one of 16 spare records, with its own event number, E and W, and
-becomes the youngest event held.
+becomes the youngest event held. A record is freed once the frames of the record and of its repeats are
+written to the derandomizer.
 While the queue holds 16 events and all 32 records are in use, there is no room. Every accept is then
 vetoed (see Triggers), even one that would otherwise be a repeat, until a record or an entry is freed.
 
@@ -213,9 +214,12 @@ its hits in bin order, then global column order, then arrival order. Reading fre
 two overlapping windows appears in both frames.
 
 **Horizon and holds.** A bin leaves the horizon when its age reaches 128. If an unfinished event still
-needs the bin, the region keeps its hits in one of 8 hold entries until the last such event has read them.
-A bin is flagged truncated if no hold entry is free, if its read has not started by age 382 (a hold entry
-is freed at age 384), or if it is lost for any other reason before it is read.
+needs the bin, it takes one of the 8 hold entries in every region that has not yet read it, whether or not
+that region holds hits of the bin, and the region keeps its hits there until the last such event has read
+them. Accepts that come close together can therefore use every hold entry of every region. A bin is
+flagged truncated if no hold entry is free, if its read has not started by age 382 (a hold entry is freed
+at age 384), or if it is lost for any other reason before it is read. The read of a bin starts in a region
+when the region's hits of that bin are taken into the column sorter.
 
 **Seal.** The trailer of a frame is written once its newest window bin E has left the horizon and every
 older frame has been sealed. The late flag of a bin is final at that point. The body of a frame can leave on
@@ -232,6 +236,8 @@ truncated           a hit of that bin was dropped because its region buffer was 
 late                a hit of that bin was dropped as late while the bin was within the horizon; or a sync
                     came while the bin was within the horizon and the frame was not yet sealed.
 ==================  ==================================================================================
+
+The late bit of a window bin that was not live at the accept may have either value.
 
 A skipped frame has all W truncated bits set and its late mask is zero, whatever hits and syncs its window
 saw. It carries no hits, so a late bit would tell the receiver nothing more.
@@ -264,8 +270,8 @@ trailer    31:30     type ``11``
            29:18     number of hit words in the frame
            17:10     truncated mask
            9:2       late mask
-           1         skipped event (no hits)
-           0         window unknown (a skipped event beyond the 16 records)
+           1         skipped event, a record or a repeat (no hits)
+           0         window unknown (a repeat)
 pad        31:0      ``0x00000000``
 =========  ========  =====================================================================
 
