@@ -293,10 +293,11 @@ which no frame word is ready carries a pad word. Pad words can fall anywhere bet
 receiver drops them.
 
 ``link_valid_o`` rises only at the start of a word slot (every 40 cycles) and stays high, with
-``link_data_o`` stable, until the cycle in which ``link_ready_i`` is high. It is then low until the next slot
-start. The link therefore carries at most one word per 40 cycles. A receiver locks to the block boundary
-after it has seen the marker three times 64 words apart, and drops lock when two expected markers are
-missing. After a chip reset the link starts a new block.
+``link_data_o`` stable, until the cycle in which ``link_ready_i`` is high. It is then low until the next
+slot start. If the handshake falls in the last cycle of a slot, or in one of its last 5 cycles for a data
+word, ``link_valid_o`` also stays low through the next slot. The link therefore carries at most one word per
+40 cycles. A receiver locks to the block boundary after it has seen the marker three times 64 words apart,
+and drops lock when two expected markers are missing. After a chip reset the link starts a new block.
 
 Golden mask and configuration chains
 ------------------------------------
@@ -314,8 +315,10 @@ At most one of the three is high in a cycle, and ``cfg_col_o`` is stable from ca
 visits every column of a region in turn with a capture, 32 shifts that bring the golden column in (rows 0
 to 7 first) while the latch values come out, and an update only if they differ. A column is also reloaded
 at once after a mask leak (a hit from a pixel that is masked in the golden mask), a census decision or a
-host write to the mask. At most one reload runs between two sweep columns, so a latch upset is repaired
-within 8 us.
+host write to the mask. Reload requests are kept one per column, and the requests for a column merge until
+its reload starts. A region serves them round robin from the column after its last reload. While the sweep
+is on, a sweep column runs between two reloads and at most one reload runs between two sweep columns, so a
+latch upset is repaired within 8 us. A column visit takes 34 cycles when the bank keeps up.
 
 The same sweep reads every golden word. A single-bit error is corrected and written back. A word with a
 double-bit error is rewritten as all masked, its address is latched and an interrupt is raised.
@@ -334,7 +337,8 @@ hits are counted.
 At the end of the dwell the census takes no more hits and waits until its queue is empty, which takes at
 most 110 bins. Every pixel with more than the programmed number of counted hits is then masked in the
 golden mask and logged, and its column is reloaded. The census then moves to the next column. A census
-sweep is 256 dwells.
+sweep is 256 dwells. A ``CENSUS`` write takes effect at once. The running dwell then ends at the first bin
+tick at which it has lasted the new dwell, and the threshold in force when the column is masked applies.
 
 A hit that cannot be checked against the coverage of its bin is dropped and not counted. This happens when
 it finds the queue full, or when its bin is not live (see Time base) on arrival or stops being live before
@@ -376,6 +380,8 @@ Column reload and hits from the same column                Hits checked before t
                                                            by the old value. The latch state does not
                                                            change the frame content, which follows the
                                                            golden mask only.
+Column reload and a golden write to the same column        The reload may load the word as it was before
+                                                           the write, and the reload of the write follows.
 Late-limit write and a hit in the capture pipeline         The value in the hit's list-write cycle decides.
 L, W or late-limit write and an accept                     The values in the cycle the accept is registered
                                                            are used. A write within 4 cycles of an accept
