@@ -269,7 +269,8 @@ The status registers show the inputs of the cycle in which the read is sampled.
      - 23:16
      - ``census_drops``
      - Census hits dropped without a coverage check since the census was last enabled, saturating at
-       255
+       255. The hits discarded when the census stops are counted three cycles after the new ``CTRL``
+       value is in force, and the restart from 0 shows from the cycle after the enable is in force.
    * - ``STATUS``
      - 15:8
      - ``census_col``
@@ -293,7 +294,7 @@ The status registers show the inputs of the cycle in which the read is sampled.
    * - ``LEVEL``
      - 11:0
      - ``derand_words``
-     - Derandomizer words written and not yet read
+     - Derandomizer words written or reserved for a trailer, and not yet read
    * - ``ECC_DOUBLE``
      - 10:8
      - ``region``
@@ -308,9 +309,8 @@ The status registers show the inputs of the cycle in which the read is sampled.
 Interrupts
 ----------
 
-Each bit of ``IRQ_STATUS`` is set by its source and stays set until the host writes 1 to it. A source
-that fires in the same cycle as the clear keeps the bit set. ``irq_o`` is high while any bit is set whose
-``IRQ_ENABLE`` bit is set.
+Each bit of ``IRQ_STATUS`` is set by its source and stays set until the host writes 1 to it. ``irq_o`` is
+high while any bit is set whose ``IRQ_ENABLE`` bit is set.
 
 =====  ====================  =============================================================================
 Bit    Name                  Set when
@@ -325,7 +325,9 @@ Bit    Name                  Set when
 7      ``init_done``         golden mask initialization finishes
 =====  ====================  =============================================================================
 
-A source seen in cycle t sets its bit in cycle t + 2, and ``irq_o`` follows the bit one cycle later.
+A source seen in cycle t sets its bit in cycle t + 2, and ``irq_o`` follows the bit one cycle later. A clear
+whose access phase ends by cycle t + 1 leaves that bit set, and one that ends in cycle t + 2 or later clears
+it.
 Because ``census_log`` is a level, the host should drain ``CENSUS_LOG`` before it clears that bit.
 
 Golden mask access
@@ -334,7 +336,8 @@ Golden mask access
 ``MASK_SELECT`` names one 32-bit word of the golden mask. ``region`` (bits 10:8) is the region bank and
 ``word`` (bits 7:0) is the column in the region times 8 plus row / 32. Bit i of the word is row
 32 x (``word`` mod 8) + i of that column. A read of ``MASK_DATA`` returns the corrected word. A write of
-``MASK_DATA`` replaces the word and reloads the column into the matrix latches.
+``MASK_DATA`` replaces the word and reloads the column into the matrix latches. The word changes two cycles
+before ``pready_o`` is high, and that cycle is the write cycle that the hit lookups see.
 
 A write of ``MASK_DATA`` must set all four strobes. A partial word would need a read-modify-write outside
 the bank arbiter, where it could undo a census write to the same word, so it is refused with
@@ -370,8 +373,10 @@ Offset  Name                            Per region  Event
 0x104   ``CNT_HIT_OVERFLOW``            yes         Hit dropped, buffer full
 0x108   ``CNT_HIT_LATE``                yes         Hit dropped, late or beyond the horizon
 0x10C   ``CNT_HIT_MASKED``              yes         Hit dropped, pixel masked in the golden mask
-0x110   ``CNT_COL_RELOAD``              yes         Column reloaded into the latches
-0x114   ``CNT_LATCH_MISMATCH``          yes         Latch column that differed from the golden mask
+0x110   ``CNT_COL_RELOAD``              yes         Column reload requested by a mask leak, the
+                                                    census or a host write
+0x114   ``CNT_LATCH_MISMATCH``          yes         Sweep column whose latches differed from the
+                                                    golden mask
 0x118   ``CNT_ECC_CORRECTED``           yes         Single-bit error corrected in the golden mask
 0x11C   ``CNT_ECC_UNCORRECTABLE``       yes         Double-bit error in the golden mask
 0x120   ``CNT_CENSUS_MASK``             no          Pixel masked by the census
@@ -382,6 +387,7 @@ Offset  Name                            Per region  Event
 0x134   ``CNT_TMR``                     no          Cycle with disagreeing configuration copies
 ======  ==============================  ==========  =================================================
 
-An event presented in cycle t is seen by a read whose setup phase is in cycle t + 3 or later. A clear takes
-effect at the end of the access phase, and events presented in that cycle and the two before it are
-counted after the clear, so no event is lost.
+An event presented in cycle t is seen by a read whose setup phase is in cycle t + 3 or later. A hit dropped
+as masked is presented in its list-write cycle, and a hit stored, dropped as late or dropped for a full
+buffer in the cycle after. A clear takes effect at the end of the access phase, and events presented in that
+cycle and the two before it are counted after the clear, so no event is lost.
