@@ -98,8 +98,8 @@ requirements.
 
 | Extraction figure | Design figure | Measured | Make target |
 |---|---|---|---|
-| Accept to last body word, event with no hits, L = 100, W = 8 | at most 100 cycles, no hold entry | 79 cycles, no hold entry | `make top-extract_timing` |
-| Accept to last body word, event with a 300-hit cluster in its oldest bin, L = 100, W = 8 | | 504 cycles | `make top-extract_timing` |
+| From the accept, 3 cycles after `accept_i` is first sampled high, to the reservation of the frame's trailer word in the derandomizer, event with no hits, L = 100, W = 8 | at most 100 cycles, no hold entry | 79 cycles, no hold entry | `make top-extract_timing` |
+| As above, event with a 300-hit cluster in its oldest bin, L = 100, W = 8 | | 504 cycles | `make top-extract_timing` |
 | Peak hold entries in use over the eight regions in `target1_l100_w8` | | 18 of 64 (8 per region) | `make top-target1_l100_w8` |
 | Walker, quiet region | | 1.00 cycles per empty stream, status beat 2 cycles after the request, 1.00 hits per cycle, no idle cycle between queued streams | `make unit-buf` |
 
