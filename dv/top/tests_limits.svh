@@ -7,6 +7,7 @@
       "trailer_count": test_trailer_count();
       "census_stop_mask": test_census_stop_mask();
       "census_log_depth": test_census_log_depth();
+      "census_threshold": test_census_threshold();
       "mask_write_burst": test_mask_write_burst();
       default: found = 1'b0;
     endcase
@@ -656,5 +657,183 @@
     if (u_matrix.latch_column(col) != '0)
       fail("chain", model.now, $sformatf(
            "column %0d latches %064x after it was cleared", col, u_matrix.latch_column(col)));
+    drain();
+  endtask
+
+  // CENSUS THRESHOLD AT ITS TOP
+  // Two pixels of the watched column get counts just above and at the threshold, first 255 and then
+  // 254 on the next column. Hits arrive 80 bins old in groups of eight, and each group is checked
+  // before the next arrives, so the census queue never drops one and every count is exact. The sweep
+  // is off, so only the census reload can bring a new mask bit into the latches.
+  localparam int CensusCheckAge = 109;
+  localparam int CensusHitAge = 80;  // under the late limit of 100
+
+  task automatic census_hit_groups(int col, int rows[$]);
+    for (int first = 0; first < rows.size(); first += 8) begin
+      int group[$];
+      for (int i = first; i < first + 8 && i < rows.size(); i++) group.push_back(rows[i]);
+      census_send(col, group, 2, CensusHitAge);
+      cycles(BinCycles * (CensusCheckAge - CensusHitAge + 6));
+    end
+  endtask
+
+  task automatic census_threshold_dwell(int dwell, int threshold, int counts[2]);
+    status_reg_t status;
+    logic [ApbDataW-1:0] masks_before;
+    logic [ApbDataW-1:0] reloads_before;
+    logic [ApbDataW-1:0] masks_after;
+    logic [ApbDataW-1:0] reloads_after;
+    logic [NumRows-1:0] planned = '0;
+    logic [NumRows-1:0] golden;
+    logic [NumRows-1:0] latches;
+    int pixel[2];
+    int rows[$];
+    int entries[$];
+    int col;
+    longint enable_cycle;
+    longint moved;
+    longint latched = -1;
+
+    // restart on the watched column
+    census_switch(1'b0);
+    census_settings(dwell, threshold);
+    read_counter(CntCensusMask, masks_before);
+    read_counter(CntColReload, reloads_before);
+    census_switch(1'b1);
+    enable_cycle = model.now;
+    apb_read(StatusAddr, status);
+    col = int'(status.census_col);
+
+    pixel[0] = rng.below(NumRows);
+    pixel[1] = (pixel[0] + 1 + rng.below(NumRows - 1)) % NumRows;
+    foreach (pixel[p]) begin
+      repeat (counts[p]) rows.push_back(pixel[p]);
+      if (counts[p] > threshold) planned[pixel[p]] = 1'b1;
+    end
+    rows.shuffle();
+
+    // Every hit and its bin fall inside the dwell, well clear of both ends.
+    until_cycle(enable_cycle + BinCycles * (CensusHitAge + 10));
+    census_hit_groups(col, rows);
+    if (current() > enable_cycle + BinCycles * (dwell - 100))
+      fail("stimulus", model.now, $sformatf(
+           "threshold %0d: the hits took %0d of the %0d bins of the dwell",
+           threshold,
+           (current() - enable_cycle) / BinCycles,
+           dwell
+           ));
+    apb_read(StatusAddr, status);
+    if (status.census_drops != 0 || int'(status.census_col) != col)
+      fail("census", model.now, $sformatf(
+           "threshold %0d: STATUS shows %0d census drops on column %0d, 0 expected on column %0d",
+           threshold,
+           status.census_drops,
+           status.census_col,
+           col
+           ));
+
+    // end of the dwell
+    census_wait_move(col, enable_cycle + BinCycles * (dwell + 140), moved);
+    if (moved >= 0 && moved < enable_cycle + BinCycles * dwell - 16)
+      fail("census", model.now, $sformatf(
+           "threshold %0d: dwell of column %0d ended %0d cycles after the enable, the dwell is %0d bins",
+           threshold,
+           col,
+           moved - enable_cycle,
+           dwell
+           ));
+
+    // The golden write comes before the move, so the latches must follow within 8 us of the move.
+    while (u_matrix.latch_column(col) != planned && current() < moved + ReloadSettle) @(negedge clk);
+    latches = u_matrix.latch_column(col);
+    if (planned != 0 && latches == planned) latched = current() - moved;
+    census_column(col, golden);
+    census_drain_log(entries);
+    read_counter(CntCensusMask, masks_after);
+    read_counter(CntColReload, reloads_after);
+    foreach (pixel[p]) if (planned[pixel[p]]) model.set_golden(col, pixel[p], 1'b1);
+    $display(
+        "  census threshold %0d: column %0d rows %0d and %0d with %0d and %0d hits, %0d masked, %0d logged, %0d counted, %0d reloads, %s",
+        threshold, col, pixel[0], pixel[1], counts[0], counts[1], $countones(golden),
+        entries.size(), masks_after - masks_before, reloads_after - reloads_before,
+        latched < 0 ? "latches not as planned" : $sformatf("latches set %0d cycles after the move", latched));
+
+    // decisions per pixel
+    foreach (pixel[p]) begin
+      string verdict = planned[pixel[p]] ? "masked" : "left alone";
+      bit logged = (col * NumRows + pixel[p]) inside {entries};
+      if (golden[pixel[p]] != planned[pixel[p]])
+        fail("census", model.now, $sformatf(
+             "threshold %0d: column %0d row %0d with %0d counted hits reads %0d in the golden mask, it must be %s",
+             threshold,
+             col,
+             pixel[p],
+             counts[p],
+             golden[pixel[p]],
+             verdict
+             ));
+      if (logged != planned[pixel[p]])
+        fail("census", model.now, $sformatf(
+             "threshold %0d: column %0d row %0d with %0d counted hits %s the census log, it must be %s",
+             threshold,
+             col,
+             pixel[p],
+             counts[p],
+             logged ? "is in" : "is not in",
+             verdict
+             ));
+      if (latches[pixel[p]] != planned[pixel[p]])
+        fail("chain", model.now, $sformatf(
+             "threshold %0d: column %0d row %0d with %0d counted hits has latch %0d at %0d cycles after the census moved, it must be %s",
+             threshold,
+             col,
+             pixel[p],
+             counts[p],
+             latches[pixel[p]],
+             ReloadSettle,
+             verdict
+             ));
+    end
+
+    // whole column and counters
+    if (golden != planned || latches != planned)
+      fail("census", model.now, $sformatf(
+           "threshold %0d: column %0d masks %0d pixels in the golden mask and %0d in the latches, %0d planned",
+           threshold,
+           col,
+           $countones(golden),
+           $countones(latches),
+           $countones(planned)
+           ));
+    if (entries.size() != $countones(planned) || masks_after - masks_before != $countones(planned))
+      fail("census", model.now, $sformatf(
+           "threshold %0d: %0d census log entries and %0d census masks counted, %0d planned",
+           threshold,
+           entries.size(),
+           masks_after - masks_before,
+           $countones(planned)
+           ));
+    if (planned != 0 && reloads_after == reloads_before)
+      fail("chain", model.now, $sformatf(
+           "threshold %0d: no column reload counted after a census mask of column %0d", threshold, col
+           ));
+  endtask
+
+  task automatic test_census_threshold();
+    localparam int Dwell = 4000;
+    int top_counts[2] = '{260, 255};
+    int next_counts[2] = '{255, 254};
+    tb_config_t setup = base_config(50, 4, 100);
+    u_serdes.set_ready(100, 4);
+    setup.census_dwell = Dwell;
+    setup.census_threshold = 255;
+    setup.sweep_enable = 1'b0;
+    program_config(setup);
+    wait_live();
+    u_matrix.census_adopt = 1'b1;
+
+    census_threshold_dwell(Dwell, 255, top_counts);
+    census_threshold_dwell(Dwell, 254, next_counts);
+    census_switch(1'b0);
     drain();
   endtask
