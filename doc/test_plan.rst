@@ -364,6 +364,10 @@ Test                     Stimulus                                               
                          cycles before to 40 cycles after that time
 ``census_log_depth``     threshold 0, 16, 20 and 3 pixels masked in three dwells,    census log depth and
                          the log drained after each                                  overflow
+``census_threshold``     threshold 255 with two pixels of one column at 260 and 255  census threshold
+                         counted hits, then threshold 254 on the next column with    255 and 254, no
+                         two at 255 and 254, dwell 4,000 bins, hits 80 bins old in   clamp
+                         groups of eight with the late limit at 100, sweep off
 ``mask_write_burst``     24 bursts of host writes to the golden words of one         host mask writes
                          column with no idle cycle between the transfers, all eight  during reloads
                          words, one word six times or twelve random words, the
