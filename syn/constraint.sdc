@@ -13,7 +13,8 @@ create_clock -name clk -period $clk_period $clk_port
 create_clock -name clk_ports -period $clk_period
 
 # Margin for jitter and the tree of the assembled block, on every clock.
-set_clock_uncertainty -setup 100 [all_clocks]
+set setup_uncertainty 100
+set_clock_uncertainty -setup $setup_uncertainty [all_clocks]
 set_clock_uncertainty -hold 20 [all_clocks]
 
 # ASYNCHRONOUS INPUTS
@@ -31,16 +32,39 @@ if {[dict exists $async_names [current_design]]} {
 }
 
 # PORT DELAYS
-# The matrix, the link, the host and the neighboring units all share the chip clock.
-set_input_delay -clock clk_ports -max 600 [all_inputs -no_clocks]
-set_input_delay -clock clk_ports -min 50 [all_inputs -no_clocks]
+# The matrix, the link, the host and the neighboring units all share the chip clock. The delays of
+# the asynchronous inputs are given on clk, which has no source latency, because OpenSTA adds the
+# source latency of the delay's clock to the arrival of a max delay from a port, even one that
+# ignores clock latency. On clk_ports the port clock latency would shorten their bound below by a
+# different amount in each corner.
+set input_max 600
+set async_ports [lmap port $async_inputs {get_full_name $port}]
+set sync_inputs [lmap port [all_inputs -no_clocks] {
+  expr {[get_full_name $port] in $async_ports ? [continue] : $port}
+}]
+foreach {clock inputs} [list clk_ports $sync_inputs clk $async_inputs] {
+  if {[llength $inputs] > 0} {
+    set_input_delay -clock $clock -max $input_max $inputs
+    set_input_delay -clock $clock -min 50 $inputs
+  }
+}
 set_output_delay -clock clk_ports -max 600 [all_outputs]
 set_output_delay -clock clk_ports -min 50 [all_outputs]
 
-# The asynchronous inputs keep their delays but are cut at the first synchronizer flop, whose
-# metastability the second flop absorbs, so no path from them is timed.
+# ASYNCHRONOUS BOUNDS
+# Each asynchronous input is bounded to its first synchronizer flop, so that every layer and column
+# line is sampled within one period less the setup uncertainty of the others and the accept bin,
+# the 8L accept and the fast-OR stay tied to the cycle in which the pin is first sampled. At the top
+# the bound ends at the reset synchronizer. -ignore_clock_latency is the OpenSTA form of
+# -datapath_only. OpenSTA counts the input delay in the arrival and the setup time of the flop in
+# the required time, so the bound of one period less the uncertainty plus the input delay limits
+# the delay from the pin to the flop, setup time included, to 2,400 ps.
+# Hold on these paths is cut, because a hold violation at the first flop only makes it metastable,
+# which the second flop absorbs, so it is not a functional check.
 if {[llength $async_inputs] > 0} {
-  set_false_path -from $async_inputs
+  set async_bound [expr {$clk_period - $setup_uncertainty + $input_max}]
+  set_max_delay -ignore_clock_latency $async_bound -from $async_inputs
+  set_false_path -hold -from $async_inputs
 }
 
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]

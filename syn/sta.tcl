@@ -57,7 +57,7 @@ set max_period 2500
 set uncertainty_floors {setup 100 hold 20}
 set port_budgets {max 600 min 50}
 
-# inputs cut at their synchronizers by constraint.sdc
+# inputs bounded to their first synchronizer flops by constraint.sdc
 set async_names {
   plt_top      {rst_ni col_or_i* layer_or_i* accept_i sync_i ext_busy_i}
   plt_trig     {col_or_i* layer_or_i* accept_i ext_busy_i}
@@ -114,12 +114,14 @@ proc check_constraints {name} {
     dict set result $key [expr {"?" in $values ? "?" : $value}]
   }
 
-  # port delays, one of each kind on clk_ports for every port but the clock
-  set pattern {^set_(input|output)_delay ([0-9.]+) -clock \[get_clocks \{clk_ports\}\] -(min|max) }
-  append pattern {-add_delay \[get_ports \{([^\}]+)\}\]$}
+  # port delays, one of each kind for every port but the clock, on clk for the asynchronous inputs
+  # and on clk_ports for the others
+  set pattern {^set_(input|output)_delay ([0-9.]+) -clock \[get_clocks \{(clk|clk_ports)\}\] }
+  append pattern {-(min|max) -add_delay \[get_ports \{([^\}]+)\}\]$}
   set delays [dict create]
-  foreach {line kind value min_max port} [regexp -all -inline -line $pattern $sdc] {
-    dict lappend delays "$kind $min_max $port" $value
+  foreach {line kind value clock min_max port} [regexp -all -inline -line $pattern $sdc] {
+    set expected [expr {$kind eq "input" && $port in $::cut_inputs ? "clk" : "clk_ports"}]
+    dict lappend delays "$kind $min_max $port" [expr {$clock eq $expected ? $value : "?"}]
   }
   set wrong [expr {[regexp -all -line {^set_(input|output)_delay } $sdc] \
     - [llength [concat {*}[dict values $delays]]]}]
@@ -137,38 +139,56 @@ proc check_constraints {name} {
     fail "$wrong port delays in $name missing, doubled, on another clock or off their budgets"
   }
 
-  # the asynchronous cuts and no other exception
-  set cuts {}
-  foreach line [regexp -all -inline -line {^set_false_path.*$} $sdc] {
+  # The bounds from the asynchronous inputs, one period less the setup uncertainty after the input
+  # delay, their hold cuts, and no other exception. A source latency on clk would count in the
+  # arrival of the bounded paths.
+  set bound [expr {"?" in [list [dict get $result period] [dict get $result setup]] ? "?" \
+    : [dict get $result period] - [dict get $result setup] + [dict get $::port_budgets max]}]
+  set exceptions {bound {} "hold cut" {}}
+  foreach line [regexp -all -inline -line {^set_(?:false_path|max_delay)\M.*$} $sdc] {
     set rest [regsub -all {\[get_ports \{[^\}]+\}\]|\s} $line {}]
-    if {$rest ni {set_false_path-from set_false_path-from[list]}} {
-      fail "a timing exception other than a cut from ports in $name: [string range $line 0 60]"
+    if {[regexp {^set_max_delay-ignore_clock_latency-from(?:\[list\])?([0-9.]+)$} $rest -> value]} {
+      set kind bound
+      if {$bound eq "?" || abs($value - $bound) > 0.01} {
+        fail "an asynchronous bound of $value ps in $name instead of $bound ps"
+      }
+    } elseif {$rest in {set_false_path-hold-from set_false_path-hold-from[list]}} {
+      set kind "hold cut"
+    } else {
+      fail "a timing exception other than an asynchronous bound or hold cut in $name:\
+        [string range $line 0 60]"
+      continue
     }
     foreach {match port} [regexp -all -inline {\[get_ports \{([^\}]+)\}\]} $line] {
-      lappend cuts $port
+      dict lappend exceptions $kind $port
     }
   }
-  set missing [lmap port $::cut_inputs {expr {$port in $cuts ? [continue] : $port}}]
-  set extra [lmap port [lsort -unique $cuts] {expr {$port in $::cut_inputs ? [continue] : $port}}]
-  if {[llength $missing] + [llength $extra] > 0} {
-    fail "$name leaves [llength $missing] asynchronous inputs uncut and cuts [llength $extra]\
-      other inputs: [join [lrange [concat $missing $extra] 0 4] {, }]"
+  dict for {kind ports} $exceptions {
+    set missing [lmap port $::cut_inputs {expr {$port in $ports ? [continue] : $port}}]
+    set extra [lmap port [lsort -unique $ports] {expr {$port in $::cut_inputs ? [continue] : $port}}]
+    if {[llength $missing] + [llength $extra] > 0} {
+      fail "$name leaves [llength $missing] asynchronous inputs without a $kind and gives one to\
+        [llength $extra] other inputs: [join [lrange [concat $missing $extra] 0 4] {, }]"
+    }
   }
-  set pattern {^(set_multicycle_path|set_max_delay|set_min_delay|set_disable_timing}
-  append pattern {|set_case_analysis|set_clock_groups)\M}
+  set pattern {^(set_multicycle_path|set_min_delay|set_disable_timing|set_case_analysis}
+  append pattern {|set_clock_groups)\M}
   foreach {line command} [regexp -all -inline -line $pattern $sdc] {
     fail "$command in $name"
   }
+  if {[regexp -line {^set_clock_latency\M.*-source.*\[get_clocks \{clk\}\]$} $sdc]} {
+    fail "a source latency of clk in $name"
+  }
   puts "constraints of $name: period [dict get $result period] ps, setup / hold uncertainty\
     [dict get $result setup] / [dict get $result hold] ps, port delays\
-    [join [dict values $::port_budgets] { / }] ps, [llength $::cut_inputs] asynchronous inputs cut"
+    [join [dict values $::port_budgets] { / }] ps, [llength $::cut_inputs] asynchronous inputs\
+    bounded to $bound ps with hold cut"
   return $result
 }
 
 # UNTIMED ENDPOINTS
-# check_setup may report only unconstrained endpoints, and of those only the data pins of flops
-# fed by nothing but the cut asynchronous inputs, which are the first synchronizer flops, and
-# pins behind a constant. Both are counted, anything else fails.
+# check_setup may report only unconstrained endpoints, and of those only pins behind a constant,
+# which are counted. Anything else fails.
 proc checked_by {pin roles} {
   foreach edge [get_timing_edges -to $pin] {
     if {[$edge role] in $roles} {
@@ -214,7 +234,7 @@ proc check_untimed {} {
     }
   }
 
-  set counts {synchronizer 0 constant 0}
+  set constants 0
   set others {}
   dict for {heading names} $findings {
     set pattern {^Warning: There (?:is|are) (\d+) unconstrained endpoints?\.$}
@@ -223,28 +243,18 @@ proc check_untimed {} {
       continue
     }
     foreach name $names {
-      set pin [sta::find_pin $name]
-      set starts [lmap start [get_fanin -to $pin -startpoints_only -flat] {get_full_name $start}]
-      set behind_cut [expr {[llength $starts] > 0 && [checked_by $pin setup]}]
-      foreach start $starts {
-        set behind_cut [expr {$behind_cut && $start in $::cut_inputs}]
-      }
-      if {[constant $pin]} {
-        dict incr counts constant
-      } elseif {$behind_cut} {
-        dict incr counts synchronizer
+      if {[constant [sta::find_pin $name]]} {
+        incr constants
       } else {
         lappend others $name
       }
     }
   }
   if {[llength $others] > 0} {
-    fail "[llength $others] unconstrained endpoints neither behind a cut input nor constant:\
+    fail "[llength $others] unconstrained endpoints not behind a constant:\
       [join [lrange $others 0 4] {, }]"
   }
-  puts "check_setup: unconstrained endpoints behind the cut asynchronous inputs\
-    [dict get $counts synchronizer], behind a constant [dict get $counts constant], other\
-    [llength $others]"
+  puts "check_setup: unconstrained endpoints behind a constant $constants, other [llength $others]"
 }
 
 # CONFIGURATION TRIPLICATION
@@ -383,6 +393,34 @@ proc worst_paths {corner} {
         [get_property $end slack] [get_full_name [get_property $end startpoint]] \
         [get_full_name [get_property $end endpoint]]]
     }
+  }
+}
+
+# ASYNCHRONOUS BOUNDS
+# Every asynchronous input must start a path timed by its bound.
+proc async_slack {corner} {
+  set ports [lmap port [all_inputs -no_clocks] {
+    expr {[get_full_name $port] in $::cut_inputs ? $port : [continue]}}]
+  if {[llength $ports] == 0} {
+    return
+  }
+  set ends [find_timing_paths -from $ports -path_delay max -scenes $corner -sort_by_slack \
+    -group_path_count 1000000 -endpoint_path_count 1]
+  set starts [lmap end $ends {get_full_name [get_property $end startpoint]}]
+  set untimed [lmap port $::cut_inputs {expr {$port in $starts ? [continue] : $port}}]
+  set unbounded [lmap end $ends {expr {[$end is_path_delay] ? [continue] : $end}}]
+  if {[llength $untimed] + [llength $unbounded] > 0 || [llength $ends] == 0} {
+    fail "[llength $untimed] asynchronous inputs without a timed path and [llength $unbounded]\
+      paths from them not timed by their bound at $corner"
+    return
+  }
+  set end [lindex $ends 0]
+  set worst [get_property $end slack]
+  puts [format "asynchronous bounds at %s: worst slack %+.0f ps over %d paths, %s -> %s" $corner \
+    $worst [llength $ends] [get_full_name [get_property $end startpoint]] \
+    [get_full_name [get_property $end endpoint]]]
+  if {$worst < 0} {
+    fail "negative slack of the asynchronous bounds at $corner"
   }
 }
 
@@ -826,6 +864,7 @@ if {$stage eq "route"} {
     lappend row [slack $corner max] [slack $corner min]
     lappend latencies [format %.1f $late]
     worst_paths $corner
+    async_slack $corner
   }
   lappend row [join $latencies /]
 
