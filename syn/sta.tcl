@@ -409,9 +409,14 @@ proc async_slack {corner} {
   set starts [lmap end $ends {get_full_name [get_property $end startpoint]}]
   set untimed [lmap port $::cut_inputs {expr {$port in $starts ? [continue] : $port}}]
   set unbounded [lmap end $ends {expr {[$end is_path_delay] ? [continue] : $end}}]
-  if {[llength $untimed] + [llength $unbounded] > 0 || [llength $ends] == 0} {
-    fail "[llength $untimed] asynchronous inputs without a timed path and [llength $unbounded]\
-      paths from them not timed by their bound at $corner"
+  if {[llength $untimed] > 0} {
+    fail "no timed path from [llength $untimed] asynchronous inputs at $corner:\
+      [join [lrange $untimed 0 4] {, }]"
+  }
+  if {[llength $unbounded] > 0} {
+    fail "[llength $unbounded] paths from the asynchronous inputs not timed by their bound at $corner"
+  }
+  if {[llength $untimed] + [llength $unbounded] > 0} {
     return
   }
   set end [lindex $ends 0]
