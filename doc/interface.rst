@@ -19,11 +19,13 @@ There is one clock, ``clk_i``, at 400 MHz (2.5 ns). Every other rate is an enabl
 - A time bin is 8 cycles (20 ns). The bin counter is 8 bits and wraps after 256 bins (5.12 us).
 - A link word slot is 40 cycles (10 Mword/s, 320 Mb/s).
 
-``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. While the chip is in
-reset no port accepts a transfer. ``hit_ready_o``, ``pready_o`` and ``link_valid_o`` are low, and the
+``rst_ni`` is asserted asynchronously and released through a two-flop synchronizer. If ``rst_ni`` is first
+sampled high at the end of cycle r, the chip is out of reset from cycle r + 2. While the chip is in reset no
+port accepts a transfer. ``hit_ready_o``, ``pready_o`` and ``link_valid_o`` are low, and the
 configuration chain outputs are low. The region ports stay closed after reset until the golden mask is
 initialized (256 cycles). A host access to the golden mask in that time waits for the end of the
-initialization. A transfer offered in the first cycle in which a ready is high is taken normally.
+initialization. A transfer offered in the first cycle in which a ready is high is taken normally. An
+``accept_i`` or ``sync_i`` that is high as reset ends counts as a rising edge.
 
 Ports
 -----
@@ -60,6 +62,9 @@ Port                   Direction  Width   Description
 ``irq_o``              out        1       Interrupt, level
 =====================  =========  ======  =====================================================
 
+``col_or_i`` and ``layer_or_i`` must stay high and then low for at least 2 cycles each, as ``accept_i`` and
+``sync_i`` must. A shorter pulse, or a shorter low gap between two pulses, may be missed.
+
 Time base
 ---------
 
@@ -73,8 +78,9 @@ bin. ``sync_i`` must stay high and then low for at least 2 cycles each.
 
 The chip counts the bins since the last sync, starting from 0 at the sync. After a reset, the count starts
 when the region ports open. For a quarantine of Q bins after a sync or after the ports open, no bin is
-live. Q is the larger of the late limit at that moment and 50 bins, the 1 us within which the matrix
-delivers a hit. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
+live. Q is the larger of the late limit and 50 bins (the 1 us within which the matrix delivers a hit). The
+late limit is taken in the cycle before bin 0 is shown after a sync, and two cycles before the ports open
+after a reset. After the quarantine, a bin is live when its age is at most ``min(127, since - Q)``. Hits of
 bins that are not live are dropped, and a window bin that is not live is flagged truncated.
 
 This rule keeps hits stamped in the old time base out of every frame, because the matrix can still deliver
@@ -125,15 +131,22 @@ change of L cannot reach a coincidence in flight, because it waits until none is
 - **Slave mode.** Each rising edge of ``accept_i`` is one accept. ``accept_i`` must stay high and then low
   for at least 2 cycles each. The accept bin is the bin shown on ``bin_gray_o`` in the cycle at whose end
   ``accept_i`` is first sampled high. ``accept_o`` stays low.
-- **Master mode.** The 16 ``layer_or_i`` lines are synchronized, gated by the layer enable mask, and each
-  is stretched for the programmed 1 to 32 cycles from its rising edge. A coincidence is the first cycle in
-  which n adjacent layers (n from 2 to 4) are stretched together. A disabled layer never fires, so it
-  breaks every group that spans it. A coincidence is vetoed
-  during the dead time of the previous taken coincidence, while ``busy_o`` or ``ext_busy_i`` is high, and
-  while a latency or mode change is pending. ``accept_o`` rises exactly 8L cycles after the cycle at whose
-  end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept bin is
-  the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
-  ``accept_i`` is ignored.
+- **Master mode.** The 16 ``layer_or_i`` lines are synchronized and gated by the layer enable mask. Only a
+  rising edge of an enabled line starts its stretch, which lasts the programmed 1 to 32 cycles. Because the
+  stretch is counted from the sampled edge, edges that reach the pins together can start their stretches a
+  cycle apart. A coincidence is the first cycle in which n adjacent layers (n from 2 to 4) are stretched
+  together, and it needs the edge that completes its group. A register write (of ``COINC``,
+  ``layer_enable`` or ``mode``) therefore never makes one. A group that completes while another group is
+  complete makes no new coincidence. A disabled layer never fires, so it breaks every group that spans it.
+
+  A coincidence is vetoed while ``busy_o`` or ``ext_busy_i`` is high, while a latency or mode change is
+  pending, and in the D - 1 cycles after the previous taken coincidence, where D is the dead time in force
+  when that one was taken. A coincidence is taken, vetoed or ignored according to the mode in force four
+  cycles after its completing edge was sampled. ``accept_o`` rises exactly 8L cycles after the cycle at
+  whose end the completing ``layer_or_i`` edge was first sampled, and stays high for 4 cycles. The accept
+  bin is the bin of the first cycle in which ``accept_o`` is high, so E is the bin of the completing edge.
+  ``accept_i`` is ignored, except that while a change is pending each of its rising edges is counted in
+  ``CNT_VETO``, with no event number.
 - While a change of mode or of L is pending, every coincidence and every rising edge of ``accept_i`` is
   vetoed and counted in ``CNT_VETO``. A change takes effect only when no coincidence is in flight. In
   slave mode the delay line is empty, so a change made in slave mode takes effect at once.
@@ -154,11 +167,21 @@ never appears on ``accept_o``, takes no event number either, because no other ch
 is an accept, and none is counted in ``CNT_ACCEPT``.
 
 The chip fast-OR ``fast_or_o`` is the OR of the synchronized column lines, less the columns in the column
-mask and the columns throttled as hot. It follows a column line within 4 cycles. A column with more than the
-programmed number of rising edges in a throttle interval is removed from the OR for the next interval.
+mask and the columns throttled as hot. It rises in the fourth cycle after the cycle at whose end an open
+column line is first sampled high, and falls in the fourth cycle after the cycle at whose end the last open
+line is first sampled low. It follows a ``COL_MASK`` write, or a column's throttle, from the second cycle
+after the write or the throttle is in force. After each rise it stays high for at least 2 cycles, even if
+the lines fall or are masked sooner, to meet the 2-cycle rule of the tower's layer input that it feeds.
+
+A column with more than the programmed number of rising edges in a throttle interval is removed from the OR
+for the next interval. Throttle intervals run back to back from reset. A new interval length applies to the
+running interval, and a new count applies from the next one. Edges are counted even while
+``throttle_enable`` is clear. A column that went over its count in the interval in which the throttle is
+enabled is therefore throttled at the end of that interval.
 
 ``busy_o`` is high while the derandomizer holds more than 1,536 words or the trigger queue holds 12 or more
-events.
+events. The word count includes the trailer word that a frame reserves when its body ends, before the
+trailer is written at the seal.
 
 Events and frames
 -----------------
@@ -174,7 +197,8 @@ and W with the window-unknown flag set.
 The repeats of an event continue its numbering, so a skipped event becomes a repeat only if no sync and no
 vetoed ``accept_i`` edge have come since the youngest event held was accepted, and that event has fewer
 than 65,535 repeats. Otherwise it takes one of 16 spare records, with its own event number, E and W, and
-becomes the youngest event held.
+becomes the youngest event held. A record is freed once the frames of the record and of its repeats are
+written to the derandomizer.
 While the queue holds 16 events and all 32 records are in use, there is no room. Every accept is then
 vetoed (see Triggers), even one that would otherwise be a repeat, until a record or an entry is freed.
 
@@ -190,9 +214,12 @@ its hits in bin order, then global column order, then arrival order. Reading fre
 two overlapping windows appears in both frames.
 
 **Horizon and holds.** A bin leaves the horizon when its age reaches 128. If an unfinished event still
-needs the bin, the region keeps its hits in one of 8 hold entries until the last such event has read them.
-A bin is flagged truncated if no hold entry is free, if its read has not started by age 382 (a hold entry
-is freed at age 384), or if it is lost for any other reason before it is read.
+needs the bin, it takes one of the 8 hold entries in every region that has not yet read it, whether or not
+that region holds hits of the bin, and the region keeps its hits there until the last such event has read
+them. Accepts that come close together can therefore use every hold entry of every region. A bin is
+flagged truncated if no hold entry is free, if its read has not started by age 382 (a hold entry is freed
+at age 384), or if it is lost for any other reason before it is read. The read of a bin starts in a region
+when the region's hits of that bin are taken into the column sorter.
 
 **Seal.** The trailer of a frame is written once its newest window bin E has left the horizon and every
 older frame has been sealed. The late flag of a bin is final at that point. The body of a frame can leave on
@@ -209,6 +236,8 @@ truncated           a hit of that bin was dropped because its region buffer was 
 late                a hit of that bin was dropped as late while the bin was within the horizon; or a sync
                     came while the bin was within the horizon and the frame was not yet sealed.
 ==================  ==================================================================================
+
+The late bit of a window bin that was not live at the accept may have either value.
 
 A skipped frame has all W truncated bits set and its late mask is zero, whatever hits and syncs its window
 saw. It carries no hits, so a late bit would tell the receiver nothing more.
@@ -241,8 +270,8 @@ trailer    31:30     type ``11``
            29:18     number of hit words in the frame
            17:10     truncated mask
            9:2       late mask
-           1         skipped event (no hits)
-           0         window unknown (a skipped event beyond the 16 records)
+           1         skipped event, a record or a repeat (no hits)
+           0         window unknown (a repeat)
 pad        31:0      ``0x00000000``
 =========  ========  =====================================================================
 
@@ -264,10 +293,11 @@ which no frame word is ready carries a pad word. Pad words can fall anywhere bet
 receiver drops them.
 
 ``link_valid_o`` rises only at the start of a word slot (every 40 cycles) and stays high, with
-``link_data_o`` stable, until the cycle in which ``link_ready_i`` is high. It is then low until the next slot
-start. The link therefore carries at most one word per 40 cycles. A receiver locks to the block boundary
-after it has seen the marker three times 64 words apart, and drops lock when two expected markers are
-missing. After a chip reset the link starts a new block.
+``link_data_o`` stable, until the cycle in which ``link_ready_i`` is high. It is then low until the next
+slot start. If the handshake falls in the last cycle of a slot, or in one of its last 5 cycles for a data
+word, ``link_valid_o`` also stays low through the next slot. The link therefore carries at most one word per
+40 cycles. A receiver locks to the block boundary after it has seen the marker three times 64 words apart,
+and drops lock when two expected markers are missing. After a chip reset the link starts a new block.
 
 Golden mask and configuration chains
 ------------------------------------
@@ -285,8 +315,10 @@ At most one of the three is high in a cycle, and ``cfg_col_o`` is stable from ca
 visits every column of a region in turn with a capture, 32 shifts that bring the golden column in (rows 0
 to 7 first) while the latch values come out, and an update only if they differ. A column is also reloaded
 at once after a mask leak (a hit from a pixel that is masked in the golden mask), a census decision or a
-host write to the mask. At most one reload runs between two sweep columns, so a latch upset is repaired
-within 8 us.
+host write to the mask. Reload requests are kept one per column, and the requests for a column merge until
+its reload starts. A region serves them round robin from the column after its last reload. While the sweep
+is on, a sweep column runs between two reloads and at most one reload runs between two sweep columns, so a
+latch upset is repaired within 8 us. A column visit takes 34 cycles when the bank keeps up.
 
 The same sweep reads every golden word. A single-bit error is corrected and written back. A word with a
 double-bit error is rewritten as all masked, its address is latched and an interrupt is raised.
@@ -305,7 +337,8 @@ hits are counted.
 At the end of the dwell the census takes no more hits and waits until its queue is empty, which takes at
 most 110 bins. Every pixel with more than the programmed number of counted hits is then masked in the
 golden mask and logged, and its column is reloaded. The census then moves to the next column. A census
-sweep is 256 dwells.
+sweep is 256 dwells. A ``CENSUS`` write takes effect at once. The running dwell then ends at the first bin
+tick at which it has lasted the new dwell, and the threshold in force when the column is masked applies.
 
 A hit that cannot be checked against the coverage of its bin is dropped and not counted. This happens when
 it finds the queue full, or when its bin is not live (see Time base) on arrival or stops being live before
@@ -347,6 +380,8 @@ Column reload and hits from the same column                Hits checked before t
                                                            by the old value. The latch state does not
                                                            change the frame content, which follows the
                                                            golden mask only.
+Column reload and a golden write to the same column        The reload may load the word as it was before
+                                                           the write, and the reload of the write follows.
 Late-limit write and a hit in the capture pipeline         The value in the hit's list-write cycle decides.
 L, W or late-limit write and an accept                     The values in the cycle the accept is registered
                                                            are used. A write within 4 cycles of an accept
