@@ -53,14 +53,15 @@ set_output_delay -clock clk_ports -min 50 [all_outputs]
 
 # ASYNCHRONOUS BOUNDS
 # Each asynchronous input is bounded to its first synchronizer flop, so that every layer and column
-# line is sampled within one period less the setup uncertainty of the others and the accept bin,
-# the 8L accept and the fast-OR stay tied to the cycle in which the pin is first sampled. At the top
-# the bound ends at the reset synchronizer. -ignore_clock_latency is the OpenSTA form of
-# -datapath_only. OpenSTA counts the input delay in the arrival and the setup time of the flop in
-# the required time, so the bound of one period less the uncertainty plus the input delay limits
-# the delay from the pin to the flop, setup time included, to 2,400 ps.
-# Hold on these paths is cut, because a hold violation at the first flop only makes it metastable,
-# which the second flop absorbs, so it is not a functional check.
+# line is sampled within one period less the setup uncertainty of its pin edge. The accept bin,
+# the 8L accept and the fast-OR count from the cycle in which a pin is first sampled, so they stay
+# tied to the pin. At the top the bound on the reset ends at the reset synchronizer.
+# OpenSTA counts the input delay in the arrival and the setup time in the required time, and with
+# -ignore_clock_latency (its form of -datapath_only) neither clock tree. The bound is therefore the
+# period less the setup uncertainty plus the input delay, and it limits the delay from the pin to
+# the flop, setup time included, to 2,400 ps.
+# Hold on these paths is cut, because a hold miss at the first flop only makes it metastable, which
+# the second flop absorbs.
 if {[llength $async_inputs] > 0} {
   set async_bound [expr {$clk_period - $setup_uncertainty + $input_max}]
   set_max_delay -ignore_clock_latency $async_bound -from $async_inputs
