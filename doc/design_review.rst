@@ -405,8 +405,8 @@ the new constraints, and P7 of a reading of the sign-off script.
        with a boundary data load untimed, with a kept unit flattened into the glue, with a doubled
        configuration flop, with a port clock latency of 0 ps, and with a partly routed net.
      - medium
-     - Each case fails. The first synchronizer flops behind the cut inputs and the pins behind a
-       constant are the only findings let through, and they are counted.
+     - Each case fails. The pins behind a constant are the only findings let through, and they are
+       counted.
      - One deliberate fault per case on copies of final databases and SDCs, each failing the results
        step of ``make pnr`` or ``make synth``
    * - T1

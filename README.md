@@ -191,25 +191,36 @@ The sign-off step of `make pnr` (`syn/sta.tcl` on the final database) measures t
 each corner and times that corner with the mean early and late clock arrival at the register clock pins
 as the port clock latency. One figure at WC would judge output hold at BC against a capture up to 172 ps
 late and input hold against a launch as late, which hid input hold margins of 10 to 31 ps behind figures
-of 79 to 192 ps. The step reads the clock period, the uncertainty, the port delays and the asynchronous
-cuts back from the final SDC and fails when one is missing or off, runs `check_setup` and fails on any
-finding other than the first synchronizer flops behind the cut inputs, and counts unrouted nets, drivers
-whose extracted wire misses a load (open), DRC violations against the router's report, and the supply
-grids. The slacks below are from OpenSTA on the final database at the per-corner latency.
+of 79 to 192 ps. The step reads the clock period, the uncertainty, the port delays, and the bounds and
+hold cuts of the asynchronous inputs back from the final SDC and fails when one is missing or off, runs
+`check_setup` and fails on any finding other than pins behind a constant, and counts unrouted nets,
+drivers whose extracted wire misses a load (open), DRC violations against the router's report, and the
+supply grids. The slacks below are from OpenSTA on the final database at the per-corner latency.
+
+Each asynchronous input is bounded to its first synchronizer flop by a max delay that ignores clock
+latency, so that the delay from the pin to the flop, setup time included, is at most one period less the
+setup uncertainty (2,400 ps) in each corner. Lines that change together at the pins are so sampled at most
+one cycle apart. Hold on these paths is cut, because the second flop absorbs a metastable first one. The
+sign-off fails unless every asynchronous input starts a path timed by its bound. The worst slack of the
+bounds is +2,311 ps at WC and +2,360 ps at BC in `plt_trig` (274 paths, `col_or_i[223]`), and +2,353 ps
+and +2,377 ps in `plt_timebase` (`sync_i`).
 
 | Unit | Cells | Area (um^2) | Port clock latency, WC / BC (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted / open | Make target |
 |---|---|---|---|---|---|---|---|---|
 | `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_timebase` |
 | `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_cap` |
 | `plt_ctl` | 21,156 | 2,387 | 181.4 / 101.8 | +761 / +32 | +1,110 / +28 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_trig` | 25,158 | 3,642 | 197.5 / 119.5 | +736 / +13 | +1,113 / +2 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
+| `plt_trig` | 25,824 | 3,667 | 201.4 / 122.4 | +574 / +20 | +1,109 / +4 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
 | `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
 | `plt_buf` | 62,008 | 7,995 | 337.6 / 202.9 | +66 / +26 | +918 / +19 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_buf` |
 | `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
 | `plt_match` | | | | | | | | not laid out |
 
-The rows of `plt_timebase`, `plt_cap`, `plt_trig` and `plt_frame` come from the sign-off step run again on
-their final databases after it took the per-corner latency, and the layouts themselves are unchanged.
+`plt_timebase` and `plt_trig` were laid out again under the asynchronous bounds, `plt_trig` on its final
+RTL, both in one attempt (`plt_trig`: 283 + 858 hold buffers, detailed routing from 5,520 violations to 0
+in four passes, 33 minutes on 4 threads with a peak of 9.1 GB). The rows of `plt_cap` and `plt_frame`
+come from the sign-off step run again on their final databases after it took the per-corner latency, and
+those layouts are unchanged. They have no asynchronous input.
 `plt_ctl` was laid out again on the final RTL with the current sign-off (1,597 + 690 hold buffers with
 its 50 ps margin, detailed routing to no violation in five passes at a peak of 6.2 GB). Their repair had worked against the WC figure of the clock-tree step, which is 3 to 98 ps
 later than the routed tree at WC because it comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
@@ -304,8 +315,11 @@ that is not run, with its reason.
   initialization, ECC double errors and the census sources are checked within a window, because the
   ports do not show their cycle. With `irq_o` planted one cycle late in a copy of the RTL, 18 of the 55
   tests fail (`make top`).
-- The asynchronous inputs that the sign-off accepts as untimed are named in both `syn/constraint.sdc` and
-  `syn/sta.tcl`. The open check sees the connectivity that extraction wrote into `6_final.spef`, so it
+- The asynchronous inputs bounded to their synchronizers are named in both `syn/constraint.sdc` and
+  `syn/sta.tcl`. The bound is given from the ports, so the check confirms that each input starts a bounded
+  path but not that the path ends at a synchronizer flop. The bound of `rst_ni` at the top is never timed
+  against a routed path, because `plt_top` is not laid out, and the skew between the trees of the first
+  flops is covered only by the setup uncertainty. The open check sees the connectivity that extraction wrote into `6_final.spef`, so it
   cannot find an open that the extraction bridges.
 - A voter gate cloned by the resizer in a later layout would take a name outside its voter instance, and
   the triplication check of `syn/sta.tcl` would count its bit as lost although the three paths are still
