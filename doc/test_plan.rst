@@ -287,6 +287,9 @@ Test                     Stimulus                                               
                          edges and coincidences while the change is pending
 ``burst_l100_w8``        target-1 hits, accepts in bursts of 4 at the minimum        X1, X6, minimum
                          spacing, L = 100, W = 8                                     accept spacing
+``burst_pair_l100_w8``   L = 100, W = 8, link always ready, 20 Mhit/s, a 300-hit     target 1 (missed),
+                         cluster in bin B, a burst of 4 accepts from bin B + L and   hold entries full
+                         a second burst 64 cycles later, eight rounds
 ``extract_timing``       one empty event and one with a 300-hit cluster in its       extraction figures
                          oldest bin, L = 100, W = 8, quiet chip
 ``regs``                 reset values and access types of every register, strobes,   host interface
