@@ -90,6 +90,7 @@ requirements.
 | 1. In-window hits in frames (20 Mhit/s Poisson, 300-hit clusters at 5 kHz, triggers at 20 kHz) | at least 99.9 %, every missing hit in a flagged bin | 100 % in each of `target1` (1,217 hits, 4 clusters in windows, L = 50, W = 4), `target1_mid` (1,530 hits, 5 clusters, L = 75, W = 6) and `target1_l100_w8` (3,079 hits, 10 clusters), with accepts on `accept_i` | `make top` |
 | 1, accepts from the coincidence logic in master mode | as above | 100 % in `target1_master` (1,602 hits, 5 clusters, L = 100, W = 8) and `target1_master_mid` (3,357 hits, 11 clusters, L = 75, W = 6), every accept exactly 8L cycles after its completing edge | `make top` |
 | 1, accepts in bursts of 4 at the minimum spacing, L = 100, W = 8 | as above | 1,296 of 1,298 hits (99.85 %), 1 of 288 window bins flagged truncated and both missing hits in it, all 64 hold entries in use, 1 cluster in a window | `make top-burst_l100_w8` |
+| 1, two bursts of 4 at the minimum spacing 64 cycles apart, a 300-hit cluster in the first burst's windows, L = 100, W = 8 | as above | 9,714 of 9,821 hits (98.91 %) over eight rounds, 266 of 512 window bins flagged truncated, every missing hit in them, all 64 hold entries in use. Missed, see known issues | `make top-burst_pair_l100_w8` |
 | 2. Accept latency after the coincidence | exactly 8L cycles | offset from 8L: minimum 0, maximum 0 cycles over 8,538 master accepts, L from 25 to 100 | `make unit-trig` |
 | 3. Census with 1 % of pixels noisy at 100 kHz, the rest at 1 Hz | at least 99 % of noisy pixels masked within three sweeps, no quiet pixel masked | 655 of 655 noisy pixels masked, 0 of 64,881 quiet pixels masked, all 256 columns over three sweeps (dwell 2,500 bins, threshold 1), about 6 minutes | `make target3-full` |
 | 3, first 64 columns (in CI) | as above | 166 of 166 noisy pixels masked, 0 of 64,881 quiet pixels masked | `make unit-mask` |
@@ -354,10 +355,20 @@ that is not run, with its reason.
 - A census hit that finds the 8-entry census queue full, or whose bin is not live, is dropped and counted
   in `STATUS.census_drops`, so heavy cluster traffic in the watched column can delay the masking of a
   noisy pixel there. A shower that lies in no trigger window is counted as noise.
-- Accepts in bursts of 4 at the minimum spacing at L = 100, W = 8 use all 64 hold entries, and bins that
-  find no entry are truncated. `burst_l100_w8` puts 99.85 % of its in-window hits in frames at its own
-  seed, 99.76 % to 100 % at six other seeds, every missing hit in a truncated bin, so such bursts miss
-  the 99.9 % of target 1.
+- Accepts in bursts of 4 at the minimum spacing at L = 100, W = 8 miss the 99.9 % of target 1. A window
+  bin takes a hold entry in every region that has not read it when it leaves the horizon, with or without
+  hits there, so one burst whose windows hold a 300-hit cluster keeps all 8 entries of every region busy
+  while its frames are read (up to 2,254 cycles), and loses 1 or 2 of its own 32 window bins. A second
+  burst that starts less than about 1,984 cycles after the first finds no entry, and within 1,024 cycles
+  31 or 32 of its 32 window bins are flagged truncated, so its frames carry almost no hits. Where a burst
+  follows within a few tens of cycles the one that holds the cluster, the reads of the first frames can
+  also take the cluster's bin past age 382, and a frame then loses all 8 bins. `burst_pair_l100_w8`
+  (second burst 64 cycles after the first, eight rounds) puts 98.9 % of its in-window hits in frames at
+  its own seed and 98.70 % to 99.42 % at eight other seeds, 98.48 % at worst with the second burst 384
+  to 768 cycles later (four rounds, three seeds), and it fails below 98.7 %. The fraction hides how much
+  is lost, because most in-window hits are cluster hits of the first burst, and the test bounds no count
+  of truncated bins. `burst_l100_w8` (random bursts at 5 kHz) puts 99.85 % in frames at its own seed and
+  99.76 % to 100 % at six other seeds. Every missing hit lies in a truncated bin in all of these runs.
 - Each target-1 test fails unless at least half the clusters its length gives on average, and at least
   one, lie in windows of framed events. A run short of aimed clusters goes on in steps of 20,000 cycles
   while 100,000 cycles remain before its cycle limit, so its run time varies with the seed
