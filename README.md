@@ -364,8 +364,8 @@ that is not run, with its reason.
   follows within a few tens of cycles the one that holds the cluster, the reads of the first frames can
   also take the cluster's bin past age 382, and a frame then loses all 8 bins. `burst_pair_l100_w8`
   (second burst 64 cycles after the first, eight rounds) puts 98.9 % of its in-window hits in frames at
-  its own seed and 98.70 % to 99.42 % at eight other seeds, 98.48 % at worst with the second burst 384
-  to 768 cycles later (four rounds, three seeds), and it fails below 98.7 %. The fraction hides how much
+  its own seed and 98.70 % to 99.42 % at eight other seeds, 98.48 % at worst over the spacings tried
+  (second burst 512 cycles later, four rounds, `+burst_gap=512 +rounds=4`), and it fails below 98.7 %. The fraction hides how much
   is lost, because most in-window hits are cluster hits of the first burst, and the test bounds no count
   of truncated bins. `burst_l100_w8` (random bursts at 5 kHz) puts 99.85 % in frames at its own seed and
   99.76 % to 100 % at six other seeds. Every missing hit lies in a truncated bin in all of these runs.
