@@ -33,7 +33,9 @@ module plt_census
     output logic        [CensusDropW-1:0] census_drops_o
 );
 
-  localparam int unsigned CountW = 8;
+  // The count is one bit wider than the threshold, because a count that stops at 255 can never
+  // exceed a threshold of 255.
+  localparam int unsigned CountW = $bits(cfg_i.census_threshold) + 1;
   localparam int unsigned HitDepth = 8;
   localparam int unsigned DropIncW = $clog2(HitDepth + 2);
   localparam int unsigned LogDepth = 16;
@@ -263,7 +265,7 @@ module plt_census
   // SCAN
   always_comb begin
     for (int unsigned i = 0; i < MaskDataW; i++) begin
-      hot_word[i] = counts_q[{word_q, PixelIdxW'(i)}] > cfg_i.census_threshold;
+      hot_word[i] = counts_q[{word_q, PixelIdxW'(i)}] > CountW'(cfg_i.census_threshold);
     end
   end
 
@@ -410,6 +412,7 @@ module plt_census
   `PLT_ASSERT(queue_idle_outside_dwell,
               !(state_q inside {CensusCount, CensusDrain}) |-> !hit_push && !tap_drop && !pick_valid)
   `PLT_ASSERT(drops_saturate, !$past(census_start) |-> drops_q >= $past(drops_q))
+  `PLT_ASSERT(count_saturates, count_valid_q |-> count_next != '0)
   `PLT_ASSERT(write_held,
               write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_addr_o)
                                                   && $stable(write_set_o))
