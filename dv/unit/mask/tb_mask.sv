@@ -1895,6 +1895,64 @@ module tb_mask;
     end
   endtask
 
+  // TEST: CENSUS THRESHOLD LIMIT
+  // The two largest thresholds, each with rows one hit below, at and above it. A row with 520 hits
+  // passes the largest count, which must hold rather than wrap. Every hit is 110 bins old on
+  // arrival and checked at once, so none waits and none is dropped.
+  task automatic census_limit_column(string what, int threshold, int rows[$], int hits[$]);
+    int global_col;
+    int most;
+    int expected_rows[$];
+
+    @(negedge clk);
+    cfg.census_threshold = 8'(threshold);
+    cfg.census_enable = 1'b1;
+    wait_cycles(2);
+    global_col = int'(census_col);
+    clear_counts();
+
+    most = 0;
+    foreach (hits[i]) most = (hits[i] > most) ? hits[i] : most;
+    for (int n = 0; n < most; n++) begin
+      foreach (rows[i]) begin
+        if (n < hits[i]) send_tap(global_col, rows[i], 1'b0, 110);
+      end
+    end
+    if (census_col != global_col) $fatal(1, "%s: dwell ended before the last hit", what);
+
+    foreach (rows[i]) begin
+      if (hits[i] > threshold) expected_rows.push_back(rows[i]);
+    end
+    expected_rows.sort();
+
+    wait_census_column(global_col);
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    if (census_drops != 0) $fatal(1, "%s: %0d drops", what, census_drops);
+    check_census_column(what, global_col, expected_rows);
+    wait_latches_settle(3000, what);
+    if (expected_rows.size() > 0 && reload_count[global_col/RegionCols] == 0) begin
+      $fatal(1, "%s: column %0d not reloaded", what, global_col);
+    end
+  endtask
+
+  task automatic test_census_limit();
+    @(negedge clk);
+    cfg.census_enable = 1'b0;
+    cfg.census_dwell = 16'd600;
+    cfg.latency = 7'd30;
+    cfg.window = 4'd4;
+    reset_dut();
+    wait_init();
+    wait_latches_settle(3000, "census limit setup");
+    coverage = '0;
+
+    census_limit_column("census threshold 254", 254, '{37, 200, 201}, '{255, 254, 253});
+    census_limit_column("census threshold 255", 255, '{61, 133, 250, 7}, '{260, 256, 255, 520});
+    $display(
+        "census limit: thresholds 254 and 255 mask a pixel one hit above them and not one at them, 520 hits still mask");
+  endtask
+
   // SEQUENCE
   initial begin
     void'($urandom(Seed));
@@ -1943,6 +2001,7 @@ module tb_mask;
       test_census_race();
       test_reset();
       test_target3();
+      test_census_limit();
     end
 
     if (chain_reset_checks == 0) $fatal(1, "chain outputs never checked in reset");
