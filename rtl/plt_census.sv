@@ -33,9 +33,10 @@ module plt_census
     output logic        [CensusDropW-1:0] census_drops_o
 );
 
-  // The count is one bit wider than the threshold, because a count that stops at 255 can never
-  // exceed a threshold of 255.
+  // The count stops at 256, one above the largest threshold, because a count that stopped at 255
+  // could never exceed a threshold of 255. Its top bit alone then marks a full count.
   localparam int unsigned CountW = $bits(cfg_i.census_threshold) + 1;
+  localparam logic [CountW-1:0] CountFull = {1'b1, {(CountW - 1) {1'b0}}};
   localparam int unsigned HitDepth = 8;
   localparam int unsigned DropIncW = $clog2(HitDepth + 2);
   localparam int unsigned LogDepth = 16;
@@ -243,7 +244,7 @@ module plt_census
   end
 
   // COUNTERS
-  assign count_next   = counts_q[count_row_q] + CountW'(counts_q[count_row_q] != '1);
+  assign count_next   = counts_q[count_row_q] + CountW'(!counts_q[count_row_q][CountW-1]);
   assign clear_counts = (state_q == CensusIdle) || (state_q == CensusNext);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,7 +413,7 @@ module plt_census
   `PLT_ASSERT(queue_idle_outside_dwell,
               !(state_q inside {CensusCount, CensusDrain}) |-> !hit_push && !tap_drop && !pick_valid)
   `PLT_ASSERT(drops_saturate, !$past(census_start) |-> drops_q >= $past(drops_q))
-  `PLT_ASSERT(count_saturates, count_valid_q |-> count_next != '0)
+  `PLT_ASSERT(count_stops_when_full, count_valid_q |-> count_next != '0 && count_next <= CountFull)
   `PLT_ASSERT(write_held,
               write_valid_o && !write_ready_i |=> write_valid_o && $stable(write_addr_o)
                                                   && $stable(write_set_o))
