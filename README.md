@@ -110,6 +110,7 @@ requirements.
 | Repeat limit | none of 65,535 repeats vetoed, the next accept takes the last spare record, the two after it are vetoed | `make top-repeat_limit` |
 | Census stop while a column is masked | stops from 40 cycles before to 40 after the first log entry leave 0 to 6 golden words written, each whole and logged | `make top-census_stop_mask` |
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
+| Census threshold at the top of its range | at threshold 255, pixels with 256, 260 and 520 counted hits masked, logged and reloaded and one with 255 left alone, and at 254 the same for 255 and 254 hits | `make unit-mask`, `make top-census_threshold` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
 | Top-level stimulus at the ranges of the specification: `accept_i` 2 to 40 cycles high, `sync_i` 2 to 6, random `ext_busy_i` in slave mode, random values on idle host, matrix and chain inputs, asynchronous resets of 1 cycle and up | 55 of 55 pass at their own seeds, and 53 tests at seed 3000 + line after two testbench faults were fixed (`event_wrap` and `repeat_limit` not run there) | `make top` |
 | Seed sweep of the 53 top-level tests of that time at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
@@ -138,9 +139,10 @@ keeps every unit (`plt_timebase`, `plt_cap`, `plt_buf`, `plt_match`, `plt_frame`
 as instances. The netlist so has the unit boundaries of the unit layouts, each region unit is synthesized
 once, and the three voters of every configuration bit stay apart. `syn/sta.tcl` then reads the flow's
 reports and checks that each of the 369 configuration bits keeps three flops, each reloaded only through
-its own voter, with no net shared between the three paths. The figures below are from the final RTL. The
-netlist tests ran on the netlist before `plt_ctl` took its `hit_overflow` interrupt source one register
-stage earlier, the last change to the RTL, and have not been run again.
+its own voter, with no net shared between the three paths. The figures below are from the RTL before the
+census hit counts of `plt_census` were widened from 8 to 9 bits, which adds 256 flops to `plt_mask`, and
+`make synth` has not been run since. The netlist tests ran on the netlist before `plt_ctl` took its
+`hit_overflow` interrupt source one register stage earlier, and have not been run again.
 
 | Figure | `make synth` |
 |---|---|
