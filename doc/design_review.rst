@@ -431,3 +431,61 @@ the new constraints, and P7 of a reading of the sign-off script.
        ``plt_match_queue``. ``plt_match`` keeps window close, flags, claims, fetch, holds and the seal,
        with its ports unchanged.
      - ``unit-match``, ``unit-extract``, ``unit-proofs``, ``make formal``, ``make top``
+
+Review at the ports
+-------------------
+
+The chip was driven at its ports against the interface specification and the register document, and
+the sign-off constraints were read against the requirements. Each fault below was shown by a case at the
+ports. Rows A1 to A3 are fixed in the RTL, A4 in the constraints and the sign-off, and A5 is a listed
+miss of target 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - Master mode, L = 25, 3 layers, stretch 32. Layers 4 and 5 rise a cycle apart and stay high, and a
+       write of ``COINC`` then sets 2 layers. The group completes on the write and a coincidence is
+       taken with no layer edge, and ``accept_o`` rises 8L cycles after the write. Enabling a layer whose
+       line is already high beside a stretched layer does the same.
+     - high
+     - A stretch starts only on a rising edge of the synchronized line of an enabled layer, and a
+       coincidence needs a group that holds a layer whose stretch has just started from such an edge.
+     - ``coinc_write``
+   * - A2
+     - ``CENSUS.threshold`` = 255 and a pixel with 260 counted hits. The 8-bit count stops at 255, so
+       the pixel is never masked, logged or reloaded.
+     - medium
+     - The count is one bit wider than the threshold and stops at 256.
+     - ``census_threshold``, ``unit-mask``
+   * - A3
+     - A column line sampled high for one cycle gives a one-cycle ``fast_or_o`` pulse, which the
+       synchronizer of a master chip's ``layer_or_i`` on another clock phase can miss, and the
+       coincidence is then lost with no count.
+     - medium
+     - ``fast_or_o`` stays high for at least 2 cycles after each rise. The specification gives
+       ``col_or_i`` and ``layer_or_i`` the 2-cycle rule of ``accept_i``.
+     - ``fastor_pulse``, the ``fast_or_o`` check of every top-level test, ``unit-trig``
+   * - A4
+     - The asynchronous inputs were cut with no bound, so no corner limited the delay from a pin to its
+       first synchronizer flop or the skew between the layer and column lines.
+     - medium
+     - A max delay that ignores clock latency bounds each asynchronous input to its first flop at one
+       period less the setup uncertainty, and hold is cut there. The sign-off accepts only these
+       exceptions and times every bounded path in each corner.
+     - ``make pnr PNR_UNIT=plt_trig``, ``make pnr PNR_UNIT=plt_timebase``
+   * - A5
+     - L = 100, W = 8, a 300-hit cluster in the windows of a burst of 4 accepts at the minimum spacing,
+       and a second burst 64 cycles later. Every window bin takes a hold entry in each region, so the
+       first burst holds all 64 entries while its frames are read, and nearly every window bin of the
+       second burst is flagged truncated.
+     - medium
+     - None in this release. The specification states that a window bin takes a hold entry in every
+       region that has not read it, and the README lists the miss of target 1 with its figures.
+     - ``burst_pair_l100_w8``
