@@ -140,22 +140,21 @@ keeps every unit (`plt_timebase`, `plt_cap`, `plt_buf`, `plt_match`, `plt_frame`
 as instances. The netlist so has the unit boundaries of the unit layouts, each region unit is synthesized
 once, and the three voters of every configuration bit stay apart. `syn/sta.tcl` then reads the flow's
 reports and checks that each of the 369 configuration bits keeps three flops, each reloaded only through
-its own voter, with no net shared between the three paths. The figures below are from the RTL before the
-census hit counts of `plt_census` were widened from 8 to 9 bits, which adds 256 flops to `plt_mask`, and
-`make synth` has not been run since. The netlist tests ran on the netlist before `plt_ctl` took its
-`hit_overflow` interrupt source one register stage earlier, and have not been run again.
+its own voter, with no net shared between the three paths. The figures below and the netlist tests are
+from the final RTL. The synth stage reads the asynchronous bounds back from the SDC but times them only
+in the unit layouts.
 
 | Figure | `make synth` |
 |---|---|
-| Cells | 637,855 |
-| Flops | 74,785 |
+| Cells | 640,574 |
+| Flops | 75,058 |
 | RAM macros | 19 |
-| Area | 92,973 um^2 |
-| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +980 ps / +1,539 ps |
+| Area | 93,325 um^2 |
+| Worst setup slack before placement, WC / BC, with 100 ps uncertainty | +940 ps / +1,539 ps |
 | Configuration bits without three flops, voters and reload paths | 0 of 369 |
 | Boundary nets that no unit layout bounds | 0 of 2,300 |
 | Kept unit instances with cells | 22 of 22 |
-| Run time and peak memory | 15 minutes of CPU in synthesis (22 minutes on a loaded machine), 7 minutes for the checks, 4.8 GB |
+| Run time and peak memory | 11 minutes of CPU in synthesis (13 minutes of wall time in all), 2 minutes for the checks, 5.2 GB |
 
 `syn/sta.tcl` also checks every net between two units against the port budgets of the unit layouts (600
 ps input and 600 ps output delay). A unit run times the part of a boundary path in its own unit against
@@ -169,12 +168,12 @@ with ideal clocks and no wire delay. It does not cover hold, the skew between th
 wires between them, the input slew at the receiving unit, the resets or the asynchronous inputs. It also
 does not bound the layouts themselves: a unit layout holds the part that passed here only to its own
 budget of 1,800 ps, not to 600 ps. A load without a timed path passes only as an asynchronous set or
-reset (63,673) or behind a constant (13: two AND3x1 inputs held at 0, the two inputs those gates block,
+reset (63,945) or behind a constant (13: two AND3x1 inputs held at 0, the two inputs those gates block,
 and the 9 copy flops of the top bit of the live age, which `plt_timebase` drives with a constant 0), and
 any other fails. `busy_o`, which also feeds `plt_ctl`, is named as not checked.
 
-On the final RTL no boundary net is over. The worst part in a driving unit is 971 ps (`accept_room_o` of
-`plt_match` into `plt_trig`, 234 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
+On the final RTL no boundary net is over. The worst part in a driving unit is 844 ps (`accept_room_o` of
+`plt_match` into `plt_trig`, 121 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
 from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
 time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
 Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
@@ -266,9 +265,9 @@ includes the RAM macros.
 
 ### Netlist tests
 
-`make gate-x` passes on the netlist of `make synth` before the `plt_ctl` interrupt change. Started from unknown state in
+`make gate-x` passes on the netlist of `make synth` of the final RTL. Started from unknown state in
 Icarus, the netlist leaves reset with every ready, valid, busy, accept, irq and chain control output
-known, and they stay known for the 426 cycles checked (8 minutes on a loaded machine). On a netlist
+known, and they stay known for the 426 cycles checked (4.5 minutes, 7.2 GB). On a netlist
 before an earlier control fix it failed, because `cfg_data_o` was not low in reset.
 
 `make gate-test` passes on the same netlist. `smoke` runs its 5,158 cycles (12 hits, one accept and one
@@ -276,7 +275,7 @@ frame) with no error. `random_traffic` runs 163,256 cycles with 8,822 hits, 13 a
 and puts all 623 in-window hits in frames with no bin flagged. Both links decode with reedsolo. With
 copy 1 of configuration bit 368 upset at clock edge 1000 in a second `smoke` run, the copies disagree for
 one cycle, the only error is the one TMR correction that the counter check does not expect, and the link
-still decodes. The whole target took 25 minutes with `VJOBS=1` beside a layout.
+still decodes. The whole target took 13 minutes with `VJOBS=2`, at a peak of 4.1 GB.
 
 The whole netlist in one Verilator run had not been built after 60 minutes at 13.4 GB. The eight
 `plt_buf` are one module, so it is built once as a Verilator library that the rest of the netlist links.
@@ -285,7 +284,7 @@ Verilator run keeps 3.5 GB while the blocks are built. The cell models are writt
 Liberty files, and Verilator reads them faster than the stock models (98 s against 148 s for `plt_buf`).
 `make gate-cells` checks them against the stock models for all 69 cell types of the netlist, with every
 input combination of the combinational cells and 4,000 random steps of each flop, including the
-asynchronous set and reset of `DFFASRHQNx1`. All 7,253 checks agree.
+asynchronous set and reset of `DFFASRHQNx1`. All 7,259 checks agree.
 
 ## Known issues
 
