@@ -174,7 +174,7 @@ any other fails. `busy_o`, which also feeds `plt_ctl`, is named as not checked.
 
 On the final RTL no boundary net is over. The worst part in a driving unit is 844 ps (`accept_room_o` of
 `plt_match` into `plt_trig`, 121 ps behind it), and the worst in a receiving unit 1,289 ps (the appends
-from `plt_cap` into `plt_buf`, 128 ps before it). `plt_buf` and `plt_match` keep their own copy of the
+from `plt_cap` into `plt_buf`, 112 ps before it). `plt_buf` and `plt_match` keep their own copy of the
 time base, loaded from the next value that `plt_timebase` computes, so its fan-out starts at a local flop.
 Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_valid`, 608 to 665 ps in
 `plt_match` and 950 ps in `plt_buf`). The 54 top-level tests of that time give the same chip outputs in
