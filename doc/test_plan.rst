@@ -101,9 +101,10 @@ The testbench also checks at the ports:
 - ``link_valid_o`` rises only at a word slot start and holds its word until ``link_ready_i``.
 - ``busy_o`` is high while 12 or more events are certainly queued, and low while the model bounds the queue
   below 12 and the derandomizer at 1,536 words.
-- ``fast_or_o`` equals the OR of the column lines delayed by a constant number of cycles, 4 at most, less
-  the masked and the throttled columns. A column whose ``COL_MASK`` bit changed less than 12 cycles ago, or
-  whose throttle state can change at the current interval boundary, may count either way.
+- ``fast_or_o`` in each cycle is the OR of the column lines sampled 4 cycles before, less the masked and
+  the throttled columns, and it stays high in the cycle after every rise. A line that is high or low for
+  a single sampled cycle may count either way, and so may a column whose ``COL_MASK`` bit changed less than
+  12 cycles ago or whose throttle state can change at the current interval boundary.
 - Every ``THROTTLED`` bit the model is sure of matches, except for masked columns.
 - In slave mode ``accept_o`` stays low. In master mode it rises exactly 8L cycles after the completing layer
   edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed.

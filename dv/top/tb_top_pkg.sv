@@ -9,7 +9,8 @@ package tb_top_pkg;
   localparam int ResetSyncCycles = 2;  // reset release synchronizer
   localparam int BusyLag = 8;  // accept synchronizer plus registered busy
   localparam int ConfigSettle = 8;  // cycles a register write may take to reach the datapath
-  localparam int FastOrDelayMax = 4;
+  localparam int FastOrDelay = 4;  // from the cycle a column line is sampled to fast_or_o
+  localparam int LinePulseMin = 2;  // cycles high and then low on layer_or_i and col_or_i
   localparam int ThrottleMargin = 6;  // cycles either side of an interval boundary left open
   localparam int IrqBits = 8;
   localparam int IrqSetDelay = 2;  // from the cycle a source is seen to its IRQ_STATUS bit
@@ -515,8 +516,11 @@ package tb_top_pkg;
     int busy_low_run;
 
     // fast-OR
-    bit [NumCols-1:0] or_history[FastOrDelayMax+1];
-    bit [FastOrDelayMax:1] or_delay_ok;
+    bit [NumCols-1:0] or_history[FastOrDelay+2];  // column lines as sampled, newest first
+    bit fast_or_last;
+    bit fast_or_before;
+    longint fast_or_rises;
+    longint fast_or_held;  // rises held high with no open line behind them
     longint or_checked_from;
     longint or_excluded_cycles;  // only removed columns active, fast-OR low
     bit [NumCols-1:0] col_masked;
@@ -1762,18 +1766,26 @@ package tb_top_pkg;
       end
     endfunction
 
+    // fast_or_o in cycle n is the OR of the open column lines sampled in cycle n - 4, and it stays
+    // high in the cycle after every rise. A line high or low for a single sampled cycle may be missed,
+    // so it may count either way, and so may a column whose mask or throttle state is open.
     function void fast_or(sample_t s);
       bit [NumCols-1:0] mask_open = '0;
+      bit [NumCols-1:0] single;
+      bit [NumCols-1:0] line_sure;
+      bit [NumCols-1:0] line_maybe;
       bit [NumCols-1:0] sure_in;
       bit [NumCols-1:0] maybe_in;
-      bit excluded_only = 1'b1;
-      for (int d = FastOrDelayMax; d > 0; d--) or_history[d] = or_history[d-1];
+      bit kept_high;
+      bit low;
+      bit high;
+      for (int d = FastOrDelay + 1; d > 0; d--) or_history[d] = or_history[d-1];
       or_history[0] = s.col_or;
       throttle_step(or_history[0] & ~or_history[1]);
 
       // columns whose mask write may not have reached the OR yet
       while (mask_change_cycles.size() > 0 &&
-             now - mask_change_cycles[0] > ConfigSettle + FastOrDelayMax) begin
+             now - mask_change_cycles[0] > ConfigSettle + FastOrDelay) begin
         void'(mask_change_cycles.pop_front());
         void'(mask_changes.pop_front());
       end
@@ -1781,21 +1793,27 @@ package tb_top_pkg;
       sure_in  = ~col_masked & ~mask_open & ~throttled_maybe_now;
       maybe_in = (~col_masked | mask_open) & ~throttled_sure_now;
 
-      if (now < or_checked_from) begin
-        or_delay_ok = '1;
-        return;
+      single = (or_history[FastOrDelay+1] ^ or_history[FastOrDelay]) &
+          (or_history[FastOrDelay-1] ^ or_history[FastOrDelay]);
+      line_sure = or_history[FastOrDelay] & ~single;
+      line_maybe = or_history[FastOrDelay] | single;
+      kept_high = fast_or_last && !fast_or_before;
+      low = kept_high || |(line_sure & sure_in);
+      high = kept_high || |(line_maybe & maybe_in);
+
+      if (now >= or_checked_from) begin
+        if (s.fast_or && !high)
+          fail("fast-or", now, "fast_or_o high with no open column line sampled 4 cycles before");
+        else if (!s.fast_or && kept_high)
+          fail("fast-or", now, "fast_or_o high for a single cycle");
+        else if (!s.fast_or && low)
+          fail("fast-or", now, "fast_or_o low with an open column line sampled 4 cycles before");
+        if (s.fast_or && !fast_or_last) fast_or_rises++;
+        if (kept_high && !(|(line_maybe & maybe_in))) fast_or_held++;
+        if (or_history[FastOrDelay] != 0 && !high && !s.fast_or) or_excluded_cycles++;
       end
-      for (int d = 1; d <= FastOrDelayMax; d++) begin
-        bit low = |(or_history[d] & sure_in);
-        bit high = |(or_history[d] & maybe_in);
-        if (s.fast_or != low && s.fast_or != high) or_delay_ok[d] = 1'b0;
-        if (high || or_history[d] == 0) excluded_only = 1'b0;
-      end
-      if (or_delay_ok == 0) begin
-        fail("fast-or", now, "fast_or_o does not follow the included column lines within 4 cycles");
-        or_delay_ok = '1;
-      end
-      if (excluded_only && !s.fast_or) or_excluded_cycles++;
+      fast_or_before = fast_or_last;
+      fast_or_last = s.fast_or;
     endfunction
 
     // INTERRUPTS
@@ -2092,6 +2110,8 @@ package tb_top_pkg;
           "  irq: %0d cycles checked, %0d with the level open; irq_o rose %0d and fell %0d times, %0d edges in an exact cycle; %0d IRQ_STATUS reads",
           irq_cycles, irq_open_cycles, irq_rises, irq_falls, irq_exact_edges, irq_status_reads);
       $display("  irq sources: %s", irq_source_summary());
+      $display("  fast-OR: %0d rises, %0d held for a second cycle after a single-cycle line",
+               fast_or_rises, fast_or_held);
     endfunction
 
     function string irq_source_summary();
