@@ -22,10 +22,14 @@ The chip is surrounded by these models:
 - The matrix holds the mask latches and one 256-bit shift register per region and answers the configuration
   chain. Hits of pixels whose latch is set are suppressed. Latch upsets can be injected at a given rate.
   ``cfg_data_i`` shows the shift register only in a shift cycle and random bits in every other cycle.
-- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines for 1 to 8
+- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines for 2 to 8
   cycles at a given rate or period without a hit.
 - The layer fast-OR lines carry particles that cross three or four layers, with a cable delay of 0 to 3
   cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
+- Every layer and column line stays high and then low for at least 2 cycles, because the chip may miss a
+  shorter pulse or gap. A rise that would follow a fall by one cycle waits one cycle more, and a check
+  fails the test if any line breaks the rule. Only ``fastor_pulse`` drives single-cycle column pulses, on
+  purpose, and there only the low time is checked.
 - The tower drives ``accept_i`` high for 2 to 6 cycles, and for 7 to 40 cycles in one pulse out of ten,
   and low for at least 2. Where the next planned accept is closer, the high time is cut so that the
   accept keeps its cycle. Bursts at the minimum spacing are 2 cycles high and 2 low. ``sync_i`` is high
@@ -306,7 +310,7 @@ Test                     Stimulus                                               
 ``throttle_change``      throttle at 800 cycles and 8 edges with a hot column, warm  throttle settings in
                          columns and light hits and accepts, then the count changed  flight
                          to 12, 5 and 9 and the interval to 1300, 500 and 700
-``layer_noise``          master mode, L = 40, W = 4, random pulses of 1 to 12        coincidence and
+``layer_noise``          master mode, L = 40, W = 4, random pulses of 2 to 12        coincidence and
                          cycles on all 16 layer lines and particles over one to      vetoes under noise,
                          four layers, four settings of stretch, layer count, dead    CNT_VETO
                          time and layer enable, and ``ext_busy_i`` raised once for

@@ -45,9 +45,10 @@ module tb_layers
     rng = new(value);
   endfunction
 
+  // A pulse shorter than the minimum may be missed by the chip, so none is drawn.
   function automatic void set_shape(int low, int high, int jitter_cycles);
-    width_low  = low;
-    width_high = high;
+    width_low  = low < LinePulseMin ? LinePulseMin : low;
+    width_high = high < width_low ? width_low : high;
     jitter     = jitter_cycles;
   endfunction
 
@@ -97,8 +98,10 @@ module tb_layers
     run = 1'b0;
     cycle++;
     for (int l = 0; l < NumLayers; l++) begin
+      // A rise waits until the line has been low for the minimum.
+      automatic bit rested = fall_at[l] > cycle || cycle - fall_at[l] >= LinePulseMin;
       if (noise_rate > 0.0 && rng.chance(noise_rate)) rise_at[l].push_back(cycle + 1);
-      if (rise_at[l].size() > 0 && rise_at[l][0] <= cycle) begin
+      if (rested && rise_at[l].size() > 0 && rise_at[l][0] <= cycle) begin
         void'(rise_at[l].pop_front());
         if (fall_at[l] <= cycle) pulses++;
         fall_at[l] = cycle + rng.range(width_low, width_high);

@@ -93,6 +93,7 @@ module tb_matrix
   past_word_t golden_past[NumRegions][RegionCols][ColumnWords][$];
   longint golden_changed[NumRegions][RegionCols];
   logic [NumRows-1:0] shadow[NumRegions];
+  longint col_or_from[NumCols];
   longint col_or_until[NumCols];
 
   // GOLDEN CHANGES MADE BY THE CHIP
@@ -223,7 +224,7 @@ module tb_matrix
 
   // Raises a column fast-OR line for width cycles from the next clock edge, without a hit.
   function automatic void pulse(int col, int width);
-    if (col_or_until[col] < cycle + 1 + width) col_or_until[col] = cycle + 1 + width;
+    raise_line(col, cycle + 1, width);
   endfunction
 
   function automatic bit col_or_busy(int col);
@@ -325,7 +326,20 @@ module tb_matrix
     end
     pool[region].push_back(item);
     width = 3 + item.tot / 8;
-    if (col_or_until[col] < when + width) col_or_until[col] = when + width;
+    raise_line(col, when + 1, width - 1);
+  endfunction
+
+  // Raises a column line from cycle at for width cycles, or stretches the pulse it is in. A line
+  // that fell in the cycle before would be low for a single cycle, which the chip may miss, so the
+  // rise then waits one cycle more.
+  function automatic void raise_line(int col, longint at, int width);
+    if (col_or_until[col] >= at) begin
+      if (col_or_until[col] < at + width) col_or_until[col] = at + width;
+    end else begin
+      if (col_or_until[col] == at - 1) at++;
+      col_or_from[col]  = at;
+      col_or_until[col] = at + width;
+    end
   endfunction
 
   function automatic void make_cluster(int size, int center_col, int center_row, real spread_col,
@@ -474,7 +488,8 @@ module tb_matrix
     end
 
     // column fast-OR lines
-    for (int c = 0; c < NumCols; c++) col_or_o[c] <= cycle < col_or_until[c];
+    for (int c = 0; c < NumCols; c++)
+      col_or_o[c] <= cycle >= col_or_from[c] && cycle < col_or_until[c];
 
     // configuration chains
     for (int r = 0; r < NumRegions && cycle > 2; r++) begin

@@ -171,7 +171,8 @@ module tb_top;
         automatic bit fire_now;
         if (column_period[c] > 0) fire_now = current() % column_period[c] == 0;
         else fire_now = column_rate[c] > 0.0 && column_rng.chance(column_rate[c]);
-        if (fire_now && !u_matrix.col_or_busy(c)) u_matrix.pulse(c, column_rng.range(1, 8));
+        if (fire_now && !u_matrix.col_or_busy(c))
+          u_matrix.pulse(c, column_rng.range(LinePulseMin, 8));
       end
   end
 
@@ -370,6 +371,51 @@ module tb_top;
       check_line("accept_i", accept_in, accept_level, accept_run);
       check_line("sync_i", sync_in, sync_level, sync_run);
     end
+  end
+
+  // LAYER AND COLUMN LINE RULES
+  // layer_or_i and col_or_i follow the same rule. A test that drives single-cycle column pulses on
+  // purpose, to probe the fast-OR, lowers column_high_min for its run. The column lines start from
+  // random values, so the first two cycles are not checked.
+  int column_high_min = LinePulseMin;
+  longint line_cycle;
+  bit [NumLayers-1:0] layer_level;
+  bit [NumCols-1:0] column_level;
+  longint layer_changed[NumLayers];
+  longint column_changed[NumCols];
+  longint short_column_pulses;
+
+  function automatic string level_name(bit level);
+    return level ? "high" : "low";
+  endfunction
+
+  always @(posedge clk) begin
+    bit [NumLayers-1:0] layer_flip;
+    bit [NumCols-1:0] column_flip;
+    line_cycle++;
+    if (model != null && line_cycle > 2) begin
+      layer_flip  = layer_or ^ layer_level;
+      column_flip = col_or ^ column_level;
+      for (int l = 0; l < NumLayers && layer_flip != 0; l++)
+      if (layer_flip[l]) begin
+        if (line_cycle - layer_changed[l] < LinePulseMin)
+          fail("stimulus", model.now, $sformatf(
+               "layer_or_i[%0d] %s for %0d cycles", l, level_name(layer_level[l]),
+               line_cycle - layer_changed[l]));
+        layer_changed[l] = line_cycle;
+      end
+      for (int c = 0; c < NumCols && column_flip != 0; c++)
+      if (column_flip[c]) begin
+        automatic longint run = line_cycle - column_changed[c];
+        if (column_level[c] && run < LinePulseMin) short_column_pulses++;
+        if (run < (column_level[c] ? column_high_min : LinePulseMin))
+          fail("stimulus", model.now, $sformatf(
+               "col_or_i[%0d] %s for %0d cycles", c, level_name(column_level[c]), run));
+        column_changed[c] = line_cycle;
+      end
+    end
+    layer_level  = layer_or;
+    column_level = col_or;
   end
 
   // STIMULUS HELPERS

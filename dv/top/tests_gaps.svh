@@ -41,11 +41,11 @@
     config_write(ThrottleAddr);
   endtask
 
-  // One more edge than the count, each a one-cycle pulse.
+  // One more edge than the count, each pulse as short as the line rules allow.
   task automatic probe_burst(int count);
     for (int i = 0; i <= count; i++) begin
-      u_matrix.pulse(ProbeColumn, 1);
-      cycles(3);
+      u_matrix.pulse(ProbeColumn, LinePulseMin);
+      cycles(2 * LinePulseMin);
     end
   endtask
 
