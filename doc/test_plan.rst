@@ -111,7 +111,8 @@ The testbench also checks at the ports:
   12 cycles ago or whose throttle state can change at the current interval boundary.
 - Every ``THROTTLED`` bit the model is sure of matches, except for masked columns.
 - In slave mode ``accept_o`` stays low. In master mode it rises exactly 8L cycles after the completing layer
-  edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed.
+  edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed. The
+  cycle 8L before each rise must hold a rising edge of a layer line that was enabled then.
 - ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.

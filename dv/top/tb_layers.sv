@@ -57,7 +57,9 @@ module tb_layers
   endfunction
 
   // Checks that every coincidence the lines make is one that particle() promised, for stimulus that
-  // relies on knowing the completing edge. It ignores dead time and busy, which only veto.
+  // relies on knowing the completing edge. It ignores dead time and busy, which only veto. Only the
+  // rising edge of an enabled line starts its stretch, and a coincidence needs the edge that
+  // completes its group.
   function automatic void set_finder(int stretch, int needed, logic [NumLayers-1:0] enable);
     finder_on = 1'b1;
     finder_stretch = stretch;
@@ -95,7 +97,9 @@ module tb_layers
     logic [NumLayers-1:0] line;
     logic [NumLayers-1:0] stretched;
     bit run;
+    bit completed;
     run = 1'b0;
+    completed = 1'b0;
     cycle++;
     for (int l = 0; l < NumLayers; l++) begin
       // A rise waits until the line has been low for the minimum.
@@ -112,21 +116,27 @@ module tb_layers
 
     // COINCIDENCE FINDER
     for (int l = 0; l < NumLayers; l++) begin
-      if (line[l] && !line_last[l]) sampled_rise[l] = cycle;
+      if (line[l] && !line_last[l] && finder_enable[l]) sampled_rise[l] = cycle;
       stretched[l] = finder_enable[l] && cycle - sampled_rise[l] < finder_stretch;
     end
     for (int l = 0; l + finder_needed <= NumLayers; l++) begin
       bit all;
+      bit edge_in;
       all = 1'b1;
-      for (int m = l; m < l + finder_needed; m++) all &= stretched[m];
+      edge_in = 1'b0;
+      for (int m = l; m < l + finder_needed; m++) begin
+        all &= stretched[m];
+        edge_in |= sampled_rise[m] == cycle;
+      end
       run |= all;
+      completed |= all && edge_in;
     end
     if (finder_on) begin
       while (claimed.size() > 0 && claimed[0] < cycle) begin
         fail("layers", cycle, $sformatf("no coincidence in cycle %0d as planned", claimed[0]));
         void'(claimed.pop_front());
       end
-      if (run && !run_last) begin
+      if (run && !run_last && completed) begin
         found++;
         if (claimed.size() > 0 && claimed[0] == cycle) begin
           void'(claimed.pop_front());

@@ -191,6 +191,7 @@ module tb_top;
       s.busy = busy;
       s.fast_or = fast_or;
       s.col_or = col_or;
+      s.layer_or = layer_or;
       s.link_valid = link_valid;
       s.link_ready = link_ready;
       s.link_data = link_data;

@@ -19,6 +19,7 @@ package tb_top_pkg;
   // it is in force one cycle later, so the accept is registered at most 5 cycles after its sample.
   localparam int AcceptRegisterLag = 5;
   localparam int EccFindCycles = 3200;  // the sweep reads every golden word within 8 us
+  localparam int LayerEdgeHistory = 1024;  // cycles of layer edges kept, past 8L at L = 100
 
   // SIGNED SIZES
   // Bin and cycle counts are signed, so the package sizes are copied as int to keep comparisons signed.
@@ -119,6 +120,7 @@ package tb_top_pkg;
     bit busy;
     bit fast_or;
     bit [NumCols-1:0] col_or;
+    bit [NumLayers-1:0] layer_or;
     bit link_valid;
     bit link_ready;
     bit [WordW-1:0] link_data;
@@ -468,6 +470,12 @@ package tb_top_pkg;
     int accept_out_run;
     longint last_accept_cycle = -1000;
 
+    // rising edges of enabled layer lines, by cycle, for the completing edge of each master accept
+    bit [NumLayers-1:0] layer_last;
+    bit [NumLayers-1:0] layer_enable_before;
+    longint layer_enable_cycle = -1000;
+    bit layer_edge_at[longint];
+
     // link
     longint link_words;
     bit link_valid_last;
@@ -608,6 +616,10 @@ package tb_top_pkg;
       if (value.latency != configuration.latency || value.window != configuration.window ||
           value.late_limit != configuration.late_limit)
         set_trigger(value.latency, value.window, value.late_limit);
+      if (value.layer_enable != configuration.layer_enable) begin
+        layer_enable_before = configuration.layer_enable;
+        layer_enable_cycle  = now;
+      end
       for (int i = 0; i < plt_reg_pkg::ColMaskCount; i++)
       if (value.col_mask[32*i+:32] != configuration.col_mask[32*i+:32])
         set_col_mask(i, value.col_mask[32*i+:32]);
@@ -812,6 +824,7 @@ package tb_top_pkg;
       take_reset_config();
       master = configuration.master;
       master_expected.delete();
+      layer_edge_at.delete();
       mask_changes.delete();
       mask_change_cycles.delete();
       throttle_phase_known = 1'b0;
@@ -1183,6 +1196,7 @@ package tb_top_pkg;
 
     // TRIGGERS
     function void triggers(sample_t s);
+      layer_edges(s);
       if (!master) begin
         if (s.accept_out) fail("trigger", now, "accept_o high in slave mode");
         if (s.accept_in && !accept_in_last) on_accept(latency);
@@ -1194,6 +1208,10 @@ package tb_top_pkg;
             fail("trigger", now, "accept_o rose with no coincidence 8L cycles before");
             on_accept(latency);
           end else begin
+            if (!layer_edge_at.exists(now - BinLength * master_expected[index].latency))
+              fail("trigger", now, $sformatf(
+                   "accept_o 8L after cycle %0d, which has no rising edge of an enabled layer line",
+                   now - BinLength * master_expected[index].latency));
             on_accept(master_expected[index].latency);
             master_expected.delete(index);
             master_matched++;
@@ -1213,6 +1231,16 @@ package tb_top_pkg;
       end
       accept_in_last  = s.accept_in;
       accept_out_last = s.accept_out;
+    endfunction
+
+    // Only the rising edge of an enabled line can complete a coincidence. An edge within the settle
+    // time of an enable write may take either enable.
+    function void layer_edges(sample_t s);
+      bit [NumLayers-1:0] enabled = configuration.layer_enable;
+      if (now - layer_enable_cycle <= ConfigSettle) enabled |= layer_enable_before;
+      if ((s.layer_or & ~layer_last & enabled) != 0) layer_edge_at[now] = 1'b1;
+      if (layer_edge_at.exists(now - LayerEdgeHistory)) layer_edge_at.delete(now - LayerEdgeHistory);
+      layer_last = s.layer_or;
     endfunction
 
     function void expect_master(longint at, int accept_latency, bit optional = 1'b0);
