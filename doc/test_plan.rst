@@ -26,6 +26,7 @@ The chip is surrounded by these models:
   cycles at a given rate or period without a hit.
 - The layer fast-OR lines carry particles that cross three or four layers, with a cable delay of 0 to 3
   cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
+  A test can also drive a line high for a given number of cycles.
 - Every layer and column line stays high and then low for at least 2 cycles, because the chip may miss a
   shorter pulse or gap. A rise that would follow a fall by one cycle waits one cycle more, and a check
   fails the test if any line breaks the rule. Only ``fastor_pulse`` drives single-cycle column pulses, on
@@ -381,6 +382,15 @@ Test                     Stimulus                                               
                          writes with and without the byte-0 strobe, and init_done
                          enabled in the first access after a reset with STATUS
                          polled
+``coinc_write``          master mode, first L = 25, W = 2, stretch 32 with layers 4  no coincidence from a
+                         and 5 held while the group size is written from 3 to 2,     register write,
+                         and layer 1 enabled while high next to a stretched layer    CNT_VETO
+                         0. Then rounds with L from 25 to 64 that write the group
+                         size from 4 or 3 to a smaller one, lengthen the stretch
+                         over a partner's edge, or enable a disabled line inside a
+                         group, each at a random point while lines of the group are
+                         high or stretched, with random pulses on isolated lines
+                         and a real coincidence before and after the write
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -502,6 +512,9 @@ Limits of the testbench
 - A trailer hit count above 4,095 cannot occur. Every hit of a frame is stored before its event closes,
   no window bin leaves the horizon before then, and the buffers hold 2,048 hits. ``trailer_count``
   runs the largest frame instead.
+- The specification does not say whether a stretch already running takes a new stretch length, or
+  whether a layer disabled and enabled again within its stretch is still stretched. ``coinc_write``
+  therefore lets every stretch of its group end before the next edge in the group.
 - Counter saturation is not run. No register loads a counter, and the fastest counters grow by at most
   4 a cycle, since each port takes a hit every two cycles. Reaching 0xFFFFFFFF would take at least
   1.07 billion cycles, some 50 hours at the speed of the testbench.

@@ -20,6 +20,10 @@ module tb_layers
   longint fall_at[NumLayers];
   longint pulses;
 
+  // directed pulses, by layer in rise order
+  longint drive_rise[NumLayers][$];
+  int drive_length[NumLayers][$];
+
   // coincidence finder
   bit finder_on;
   int finder_stretch = 8;
@@ -50,6 +54,19 @@ module tb_layers
     width_low  = low < LinePulseMin ? LinePulseMin : low;
     width_high = high < width_low ? width_low : high;
     jitter     = jitter_cycles;
+  endfunction
+
+  // A pulse of length cycles on one line, first sampled at the end of cycle rise. On a line that is
+  // already high it only stretches the pulse, and it has no rising edge.
+  function automatic void drive(int layer, longint rise, int length);
+    int index = drive_rise[layer].size();
+    while (index > 0 && drive_rise[layer][index-1] > rise) index--;
+    drive_rise[layer].insert(index, rise);
+    drive_length[layer].insert(index, length);
+  endfunction
+
+  function automatic bit line_idle(int layer);
+    return drive_rise[layer].size() == 0 && rise_at[layer].size() == 0 && fall_at[layer] <= cycle;
   endfunction
 
   function automatic void set_noise(real pulses_per_second);
@@ -109,6 +126,12 @@ module tb_layers
         void'(rise_at[l].pop_front());
         if (fall_at[l] <= cycle) pulses++;
         fall_at[l] = cycle + rng.range(width_low, width_high);
+      end
+      if (rested && drive_rise[l].size() > 0 && drive_rise[l][0] <= cycle) begin
+        automatic int length = drive_length[l].pop_front();
+        void'(drive_rise[l].pop_front());
+        if (fall_at[l] <= cycle) pulses++;
+        if (fall_at[l] < cycle + length) fall_at[l] = cycle + length;
       end
       line[l] = cycle < fall_at[l];
       layer_or_o[l] <= line[l];

@@ -665,6 +665,389 @@
       fail("test", model.now, $sformatf("empty event used %0d hold entries", empty_holds));
   endtask
 
+  // COINCIDENCES AND REGISTER WRITES
+  // A write of the group size, the stretch or the layer enables never makes a coincidence by itself,
+  // because a coincidence needs the layer edge that completes its group. Each round drives a real
+  // coincidence, holds lines of one group high or stretched across such a write, and then drives a
+  // second real coincidence. Lines outside the group pulse at random, but no two of them are
+  // adjacent and none is next to the group, so they can never complete a group.
+  typedef enum int {
+    WriteCaseA,
+    WriteCaseB,
+    WriteSize,
+    WriteStretch,
+    WriteEnable
+  } write_kind_e;
+
+  // A write within ConfigSettle cycles of a completing edge may fall on either side of it, so the
+  // random rounds keep the edges of the held group further from the write.
+  localparam int WriteSettle = ConfigSettle;
+  localparam int WriteMargin = ConfigSettle + 2;
+  localparam int WriteRest = 40;  // quiet cycles on a line, past the longest stretch
+
+  tb_random write_rng;
+  logic [NumLayers-1:0] write_noise = '0;  // isolated lines that pulse at random
+  longint write_rise[NumLayers];  // last sampled rise of each line, enabled or not
+  logic [NumLayers-1:0] write_level;
+  int write_group;  // first layer and size of the group under test
+  int write_size;
+  longint write_taken = -100000;  // completing edge of the last real coincidence
+  int write_dead;
+  int write_planned;
+  int write_armed;
+  int write_kinds[5];
+
+  always @(negedge clk) begin
+    if (model != null) begin
+      for (int l = 0; l < NumLayers; l++) begin
+        if (layer_or[l] && !write_level[l]) write_rise[l] = current();
+        if (write_noise[l] && u_layers.line_idle(l) && write_rng.chance(1.0 / 30.0))
+          u_layers.drive(l, current() + 1, write_rng.range(LinePulseMin, 12));
+      end
+      write_level = layer_or;
+    end
+  end
+
+  // Waits until the lines of mask have been low and idle for quiet cycles.
+  task automatic layers_rest(logic [NumLayers-1:0] mask, int quiet);
+    int run = 0;
+    while (run < quiet) begin
+      bit idle = (layer_or & mask) == 0;
+      for (int l = 0; l < NumLayers; l++) if (mask[l] && !u_layers.line_idle(l)) idle = 1'b0;
+      run = idle ? run + 1 : 0;
+      @(negedge clk);
+    end
+  endtask
+
+  function automatic logic [NumLayers-1:0] layer_span(int first, int count);
+    logic [NumLayers-1:0] span = '0;
+    for (int l = first; l < first + count; l++) if (l >= 0 && l < NumLayers) span[l] = 1'b1;
+    return span;
+  endfunction
+
+  // Lines of one parity away from the group and its two neighbours.
+  function automatic logic [NumLayers-1:0] isolated_lines();
+    logic [NumLayers-1:0] lines = '0;
+    int parity = write_rng.below(2);
+    for (int l = 0; l < NumLayers; l++)
+      if (l % 2 == parity && (l < write_group - 1 || l > write_group + write_size)) lines[l] = 1'b1;
+    return lines;
+  endfunction
+
+  // First layer of a random run of needed enabled layers inside the group, or -1.
+  function automatic int group_run(int needed, logic [NumLayers-1:0] enable);
+    int runs[$];
+    for (int l = write_group; l + needed <= write_group + write_size; l++)
+      if ((enable & layer_span(l, needed)) == layer_span(l, needed)) runs.push_back(l);
+    if (runs.size() == 0) return -1;
+    return runs[write_rng.below(runs.size())];
+  endfunction
+
+  // A real coincidence of the needed layers from first, with its edges spread within the stretch,
+  // and hits in the bins around the completing edge so that the frame shows E. Returns the
+  // completing edge.
+  function automatic longint write_coincidence(int first, int needed, int stretch);
+    longint at = current() + 4;
+    int edge_spread = stretch - 1 < 6 ? stretch - 1 : 6;
+    longint edge_cycle = at;
+    longint edge_abs;
+    int unused_phase;
+    for (int l = first; l < first + needed; l++) begin
+      longint rise = at + write_rng.range(0, edge_spread);
+      u_layers.drive(l, rise, write_rng.range(LinePulseMin, 12));
+      if (rise > edge_cycle) edge_cycle = rise;
+    end
+    model.expect_master(edge_cycle + BinCycles * model.latency, model.latency);
+    write_planned++;
+    write_taken = edge_cycle;
+    write_dead  = chip_config.dead_time;
+    model.predict(edge_cycle, edge_abs, unused_phase);
+    for (int k = -1; k <= 1; k++)
+    void'(send(
+        write_rng.below(NumCols),
+        write_rng.below(NumRows),
+        edge_abs + k,
+        write_rng.below(64),
+        model.cycle_of(edge_abs + 2, 0) + 2 * (k + 1),
+        1'b0
+    ));
+    return edge_cycle;
+  endfunction
+
+  // Length of a held line: past the write and its settle time, or now and then a pulse that ends
+  // before the write while its stretch still runs.
+  function automatic int held_length(longint rise, longint write_cycle);
+    if (write_rng.chance(0.3)) return write_rng.range(LinePulseMin, int'(write_cycle - rise));
+    return int'(write_cycle - rise) + WriteSettle + write_rng.range(2, 40);
+  endfunction
+
+  // Checks from the sampled lines that the write found the layers from first high, or within the
+  // stretch of their last edge, and that none of them rose less than margin cycles before the write
+  // or after it.
+  task automatic check_armed(int first, int count, int stretch, longint write_cycle, int margin,
+                             string what);
+    bit armed = 1'b1;
+    until_cycle(write_cycle + WriteSettle + 1);
+    for (int l = first; l < first + count; l++) begin
+      bit recent = write_cycle + WriteSettle - write_rise[l] < stretch;
+      if (write_rise[l] > write_cycle - margin || !(layer_or[l] || recent)) armed = 1'b0;
+    end
+    if (armed) write_armed++;
+    else
+      fail("stimulus", model.now, $sformatf(
+           "%s: layers %0d to %0d not held across the write in cycle %0d",
+           what,
+           first,
+           first + count - 1,
+           write_cycle
+           ));
+  endtask
+
+  // Writes one register so that the new value is in force from cycle at.
+  task automatic write_in_force(logic [ApbAddrW-1:0] addr, longint at);
+    until_cycle(at - 2);
+    config_write(addr);
+    if (current() != at)
+      fail("stimulus", model.now, $sformatf(
+           "write in force in cycle %0d, planned for %0d", current(), at));
+  endtask
+
+  task automatic write_round(write_kind_e kind, int round);
+    int stretch = write_rng.range(WriteMargin + WriteSettle + 1, 32);
+    int margin = WriteMargin;
+    int needed = 3;
+    int needed_new;
+    int dead_time = write_rng.chance(0.5) ? write_rng.range(8, 30) : write_rng.range(100, 400);
+    logic [NumLayers-1:0] enable = '1;
+    logic [NumLayers-1:0] group_lines;
+    int gap_layer = -1;
+    int first;
+    int count;
+    longint rises[$];
+    longint start;
+    longint base;
+    longint last_rise;
+    longint write_cycle;
+    longint before_edge;
+    longint after_edge;
+    string what;
+    write_kinds[kind]++;
+
+    // SETTINGS AND GROUP
+    case (kind)
+      WriteCaseA: begin
+        write_group = 4;
+        write_size = 3;
+        stretch = 32;
+        dead_time = 16;
+        needed_new = 2;
+      end
+      WriteCaseB: begin
+        write_group = 0;
+        write_size = 4;
+        stretch = 32;
+        dead_time = 16;
+        needed = 2;
+        needed_new = 2;
+        gap_layer = 1;
+      end
+      WriteSize: begin
+        write_size = 4;
+        needed = round % 2 == 0 ? 4 : 3;
+        needed_new = write_rng.range(2, needed - 1);
+      end
+      WriteStretch: begin
+        write_size = 4;
+        needed = write_rng.range(2, 3);
+        needed_new = needed;
+        stretch = write_rng.range(2, needed == 3 ? 5 : 6);
+      end
+      default: begin
+        needed = write_rng.range(2, 3);
+        needed_new = needed;
+        write_size = 2 * needed + 1;
+      end
+    endcase
+    if (kind >= WriteSize) write_group = write_rng.range(0, NumLayers - write_size);
+    if (kind == WriteEnable) gap_layer = write_group + write_rng.below(write_size);
+    if (gap_layer >= 0) enable[gap_layer] = 1'b0;
+    group_lines = layer_span(write_group - 1, write_size + 2);
+    layers_rest('1, WriteRest);
+    if (kind >= WriteSize) begin
+      set_trigger(write_rng.chance(0.5) ? 25 : write_rng.range(26, 64),
+                  write_rng.range(1, WindowLimit), write_rng.range(25, 50));
+      write_noise = isolated_lines();
+      enable &= ~(write_noise & 16'(write_rng.next()));
+    end
+    chip_config.stretch = stretch;
+    chip_config.layers = needed;
+    chip_config.dead_time = dead_time;
+    chip_config.layer_enable = enable;
+    config_write(CoincAddr);
+    config_write(CtrlAddr);
+    cycles(WriteSettle);
+
+    // REAL COINCIDENCE BEFORE
+    // The dead time of the last round must be over, whether it runs with the old or the new setting.
+    until_cycle(write_taken + (write_dead > dead_time ? write_dead : dead_time) + 2);
+    first = group_run(needed, enable);
+    if (first < 0) begin
+      fail("stimulus", model.now, "no enabled run in the group");
+      return;
+    end
+    before_edge = write_coincidence(first, needed, stretch);
+    until_cycle(before_edge + 1);
+    layers_rest(group_lines, WriteRest);
+
+    // WRITE WITH A GROUP HELD
+    start = current() + 4;
+    case (kind)
+      WriteCaseA: begin
+        what = "case a, 3 layers to 2";
+        first = 4;
+        count = 2;
+        u_layers.drive(4, start, 60);
+        u_layers.drive(5, start + 1, 59);
+        write_cycle = start + 7;
+        margin = 6;
+        chip_config.layers = needed_new;
+        write_in_force(CoincAddr, write_cycle);
+      end
+      WriteCaseB: begin
+        what = "case b, layer 1 enabled";
+        first = 0;
+        count = 2;
+        u_layers.drive(1, start, 100);
+        u_layers.drive(0, start + 60, 30);
+        write_cycle = start + 64;
+        margin = 4;
+        chip_config.layer_enable = '1;
+        write_in_force(CtrlAddr, write_cycle);
+      end
+      WriteSize: begin
+        int edge_spread = write_rng.range(0, stretch - WriteMargin - WriteSettle - 1 < 8 ?
+                                          stretch - WriteMargin - WriteSettle - 1 : 8);
+        count = write_rng.range(needed_new, needed - 1);
+        first = write_group + write_rng.below(write_size - count + 1);
+        what = $sformatf("%0d layers to %0d, %0d held", needed, needed_new, count);
+        last_rise = start;
+        for (int i = 0; i < count; i++) begin
+          rises.push_back(i == 0 ? start : start + write_rng.range(0, edge_spread));
+          if (rises[i] > last_rise) last_rise = rises[i];
+        end
+        write_cycle = write_rng.range(int'(last_rise - start) + WriteMargin,
+                                      stretch - WriteSettle - 1) + start;
+        foreach (rises[i]) u_layers.drive(first + i, rises[i], held_length(rises[i], write_cycle));
+        chip_config.layers = needed_new;
+        write_in_force(CoincAddr, write_cycle);
+      end
+      WriteStretch: begin
+        // Each edge comes once the stretch of the one before has ended, so no group completes.
+        int step = write_rng.range(stretch, stretch + 1);
+        int stretch_new;
+        count = needed;
+        first = group_run(count, enable);
+        last_rise = start + (count - 1) * step;
+        stretch_new = write_rng.range(int'(last_rise - start) + WriteMargin + WriteSettle + 1, 32);
+        what = $sformatf("stretch %0d to %0d, edges %0d apart", stretch, stretch_new, step);
+        write_cycle = write_rng.range(int'(last_rise - start) + WriteMargin,
+                                      stretch_new - WriteSettle - 1) + start;
+        for (int i = 0; i < count; i++)
+        u_layers.drive(first + i, start + i * step, held_length(start + i * step, write_cycle));
+        chip_config.stretch = stretch_new;
+        write_in_force(CoincAddr, write_cycle);
+        stretch = stretch_new;
+      end
+      default: begin
+        // The disabled line rises well before the others, or among them within the stretch.
+        int edge_spread = write_rng.range(0, stretch - WriteMargin - WriteSettle - 1 < 8 ?
+                                          stretch - WriteMargin - WriteSettle - 1 : 8);
+        longint gap_rise;
+        count = needed;
+        first = gap_layer - write_rng.below(count);
+        if (first < write_group) first = write_group;
+        if (first + count > write_group + write_size) first = write_group + write_size - count;
+        what = $sformatf("layer %0d enabled in layers %0d to %0d", gap_layer, first,
+                         first + count - 1);
+        base = start + 80;
+        if (write_rng.chance(0.5)) gap_rise = base - write_rng.range(40, 70);
+        else gap_rise = base - write_rng.below(stretch / 2) + write_rng.below(edge_spread + 1);
+        last_rise = gap_rise;
+        for (int i = 0; i < count; i++) begin
+          rises.push_back(first + i == gap_layer ? gap_rise : base + write_rng.range(0, edge_spread));
+          if (rises[i] > last_rise) last_rise = rises[i];
+        end
+        write_cycle = write_rng.range(int'(last_rise - base) + WriteMargin,
+                                      stretch - WriteSettle - 1) + base;
+        foreach (rises[i]) begin
+          int length = held_length(rises[i], write_cycle);
+          if (first + i == gap_layer) length = int'(write_cycle - gap_rise) + WriteSettle + 20;
+          u_layers.drive(first + i, rises[i], length);
+        end
+        chip_config.layer_enable[gap_layer] = 1'b1;
+        chip_config.layer_enable ^= write_noise & 16'(write_rng.next());
+        write_in_force(CtrlAddr, write_cycle);
+      end
+    endcase
+    check_armed(first, count, stretch, write_cycle, margin, what);
+    config_check($sformatf("round %0d after the write", round));
+
+    // REAL COINCIDENCE AFTER
+    // It lies outside the dead time of the first one, so it must be taken. A false coincidence at
+    // the write would restart the dead time, or be counted as a veto inside it.
+    layers_rest(group_lines, WriteRest);
+    until_cycle(before_edge + dead_time + 2);
+    first = group_run(chip_config.layers, chip_config.layer_enable);
+    if (first < 0) begin
+      fail("stimulus", model.now, "no enabled run in the group after the write");
+      return;
+    end
+    after_edge = write_coincidence(first, chip_config.layers, chip_config.stretch);
+    until_cycle(after_edge + BinCycles * model.latency + 16);
+    write_noise = '0;
+    check_vetoes($sformatf("round %0d, %s", round, what));
+    if (model.trace)
+      $display("WRITE round %0d: %s in cycle %0d, coincidences in cycles %0d and %0d", round, what,
+               write_cycle, before_edge, after_edge);
+  endtask
+
+  task automatic test_coinc_write();
+    tb_config_t setup = master_config(25, 2, 25);
+    int rounds;
+    if (!$value$plusargs("rounds=%d", rounds)) rounds = 40;
+    write_rng = new(longint'(seed) * 29 + 19);
+    u_matrix.set_traffic(2.0e6, 40, 0.0, 0.0);
+    u_serdes.set_ready(100, 4);
+    setup.throttle_enable = 1'b0;
+    setup.stretch = 32;
+    setup.layers = 3;
+    setup.dead_time = 16;
+    program_config(setup);
+    $display("  case a settings: TRIGGER %08x, COINC %08x, CTRL %08x", config_word(
+             chip_config, TriggerAddr), config_word(chip_config, CoincAddr), config_word(
+             chip_config, CtrlAddr));
+    expected_vetoes = 0;
+    wait_live();
+
+    write_round(WriteCaseA, 0);
+    write_round(WriteCaseB, 1);
+    for (int round = 2; round < rounds; round++)
+      write_round(write_kind_e'(WriteSize + (round - 2) % 3), round);
+    layers_rest('1, WriteRest);
+    drain();
+
+    $display(
+        "  register writes: %0d rounds (%0d size, %0d stretch, %0d enable), %0d with the group held, %0d real coincidences, %0d accepts at 8L",
+        rounds, write_kinds[WriteSize], write_kinds[WriteStretch], write_kinds[WriteEnable],
+        write_armed, write_planned, model.master_matched);
+    if (write_armed != rounds)
+      fail("test", model.now, $sformatf(
+           "%0d of %0d writes found their group held", write_armed, rounds));
+    if (model.master_matched != write_planned || model.master_dropped != 0)
+      fail("test", model.now, $sformatf(
+           "%0d real coincidences planned, %0d accepts seen", write_planned, model.master_matched));
+  endtask
+
   task automatic run_trigger_test(string name, longint length, output bit found);
     found = 1'b1;
     case (name)
@@ -678,6 +1061,7 @@
       "mode_change": test_mode_change();
       "burst_l100_w8": test_burst_l100_w8(length);
       "extract_timing": test_extract_timing();
+      "coinc_write": test_coinc_write();
       default: found = 1'b0;
     endcase
   endtask
