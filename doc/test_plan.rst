@@ -391,6 +391,10 @@ Test                     Stimulus                                               
                          group, each at a random point while lines of the group are
                          high or stretched, with random pulses on isolated lines
                          and a real coincidence before and after the write
+``fastor_pulse``         3,000 pulses on single open column lines, one at a time, a  fast_or_o delay and
+                         third of them 1 cycle long and the rest 2 to 8, with gaps   width
+                         of 2 to 40 cycles, then masked columns pulsing at random
+                         during the second half
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -515,6 +519,8 @@ Limits of the testbench
 - The specification does not say whether a stretch already running takes a new stretch length, or
   whether a layer disabled and enabled again within its stretch is still stretched. ``coinc_write``
   therefore lets every stretch of its group end before the next edge in the group.
+- The chip may miss a single-cycle column pulse, so ``fastor_pulse`` accepts either outcome for each one
+  and only reports how many were seen.
 - Counter saturation is not run. No register loads a counter, and the fastest counters grow by at most
   4 a cycle, since each port takes a hit every two cycles. Reaching 0xFFFFFFFF would take at least
   1.07 billion cycles, some 50 hours at the speed of the testbench.

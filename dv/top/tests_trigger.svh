@@ -1048,6 +1048,109 @@
            "%0d real coincidences planned, %0d accepts seen", write_planned, model.master_matched));
   endtask
 
+  // FAST-OR PULSE WIDTH
+  // Single open column lines pulse for one sampled cycle or for 2 to 8, one at a time, with gaps of
+  // 2 cycles or more. A pulse of k >= 2 cycles gives fast_or_o high for exactly k cycles from 4
+  // cycles after its first sample. A single-cycle pulse gives exactly 2 cycles or, if missed,
+  // none. In the second part masked columns pulse at random as well and must change nothing.
+  localparam int PulseLow = 0;
+  localparam int PulseHigh = 1;
+  localparam int PulsePairFirst = 2;  // either level, kept for the next cycle
+  localparam int PulsePairSecond = 3;
+
+  bit pulse_check_on;
+  longint pulse_check_from;
+  int pulse_expect[longint];
+  bit pulse_pair_level;
+  longint pulse_errors;
+  longint pulse_cycles;
+  longint pulse_seen;  // single-cycle pulses seen and missed
+  longint pulse_missed;
+
+  always @(negedge clk) begin
+    if (model != null && pulse_check_on && current() >= pulse_check_from) begin
+      automatic longint now_cycle = current();
+      automatic int expected = pulse_expect.exists(now_cycle) ? pulse_expect[now_cycle] : PulseLow;
+      automatic bit wrong;
+      case (expected)
+        PulseHigh: wrong = !fast_or;
+        PulsePairFirst: begin
+          wrong = 1'b0;
+          pulse_pair_level = fast_or;
+        end
+        PulsePairSecond: begin
+          wrong = fast_or != pulse_pair_level;
+          if (pulse_pair_level) pulse_seen++;
+          else pulse_missed++;
+        end
+        default: wrong = fast_or;
+      endcase
+      pulse_cycles++;
+      if (wrong) begin
+        pulse_errors++;
+        fail("fast-or", now_cycle, $sformatf(
+             "fast_or_o %0d, the pulse plan gives %s", fast_or,
+             expected == PulsePairSecond ? "the level of the cycle before" :
+             expected == PulseHigh ? "1" : "0"));
+      end
+      if (pulse_expect.exists(now_cycle)) pulse_expect.delete(now_cycle);
+    end
+  end
+
+  task automatic test_fastor_pulse();
+    tb_config_t setup = base_config();
+    int open_columns[$];
+    int masked_columns[$];
+    int widths[9];
+    u_serdes.set_ready(100, 4);
+    program_config(setup);
+    wait_open();
+    for (int c = 0; c < NumCols; c++)
+      if (chip_config.col_mask[c]) masked_columns.push_back(c);
+      else open_columns.push_back(c);
+    column_high_min = 1;
+    cycles(40);
+    pulse_check_from = current() + 1;
+    pulse_check_on = 1'b1;
+
+    for (int part = 0; part < 2; part++) begin
+      for (int i = 0; i < 1500; i++) begin
+        int col = open_columns[rng.below(open_columns.size())];
+        int width = rng.chance(0.35) ? 1 : rng.range(2, 8);
+        int gap = rng.chance(0.8) ? rng.range(2, 6) : rng.range(7, 40);
+        longint first = current() + 1;
+        u_matrix.pulse(col, width);
+        widths[width]++;
+        if (width == 1) begin
+          pulse_expect[first+FastOrDelay] = PulsePairFirst;
+          pulse_expect[first+FastOrDelay+1] = PulsePairSecond;
+        end else begin
+          for (int k = 0; k < width; k++) pulse_expect[first+FastOrDelay+k] = PulseHigh;
+        end
+
+        // masked columns in the second part, never the one in use
+        for (int k = 0; k < width + gap; k++) begin
+          if (part == 1 && rng.chance(0.3)) begin
+            int other = masked_columns[rng.below(masked_columns.size())];
+            if (!u_matrix.col_or_busy(other)) u_matrix.pulse(other, rng.range(1, 8));
+          end
+          cycles(1);
+        end
+      end
+    end
+    cycles(FastOrDelay + 12);
+    pulse_check_on = 1'b0;
+    column_high_min = LinePulseMin;
+
+    $display(
+        "  fast-OR pulses: %0d of 1 cycle (%0d seen, %0d missed), %0d of 2 to 8 cycles; %0d cycles checked, %0d wrong; %0d short column pulses driven",
+        widths[1], pulse_seen, pulse_missed, 3000 - widths[1], pulse_cycles, pulse_errors,
+        short_column_pulses);
+    if (pulse_seen + pulse_missed != widths[1])
+      fail("test", model.now, "not every single-cycle pulse was checked");
+    drain();
+  endtask
+
   task automatic run_trigger_test(string name, longint length, output bit found);
     found = 1'b1;
     case (name)
@@ -1062,6 +1165,7 @@
       "burst_l100_w8": test_burst_l100_w8(length);
       "extract_timing": test_extract_timing();
       "coinc_write": test_coinc_write();
+      "fastor_pulse": test_fastor_pulse();
       default: found = 1'b0;
     endcase
   endtask
