@@ -2138,7 +2138,7 @@ package tb_top_pkg;
           "  irq: %0d cycles checked, %0d with the level open; irq_o rose %0d and fell %0d times, %0d edges in an exact cycle; %0d IRQ_STATUS reads",
           irq_cycles, irq_open_cycles, irq_rises, irq_falls, irq_exact_edges, irq_status_reads);
       $display("  irq sources: %s", irq_source_summary());
-      $display("  fast-OR: %0d rises, %0d held for a second cycle after a single-cycle line",
+      $display("  fast-OR: %0d rises, %0d kept high in their second cycle with no open line behind",
                fast_or_rises, fast_or_held);
     endfunction
 

@@ -860,7 +860,7 @@
         write_size = 4;
         needed = write_rng.range(2, 3);
         needed_new = needed;
-        stretch = write_rng.range(2, needed == 3 ? 5 : 6);
+        stretch = write_rng.range(2, needed == 3 ? 5 : 12);
       end
       default: begin
         needed = write_rng.range(2, 3);
@@ -942,7 +942,8 @@
         write_in_force(CoincAddr, write_cycle);
       end
       WriteStretch: begin
-        // Each edge comes once the stretch of the one before has ended, so no group completes.
+        // Each edge comes once the stretch of the one before has ended, so no group completes. With
+        // a long old stretch the write can fall while the last one still runs.
         int step = write_rng.range(stretch, stretch + 1);
         int stretch_new;
         count = needed;
