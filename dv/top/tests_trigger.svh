@@ -672,8 +672,8 @@
   // second real coincidence. Lines outside the group pulse at random, but no two of them are
   // adjacent and none is next to the group, so they can never complete a group.
   typedef enum int {
-    WriteCaseA,
-    WriteCaseB,
+    WriteFixedSize,  // the two fixed rounds
+    WriteFixedEnable,
     WriteSize,
     WriteStretch,
     WriteEnable
@@ -835,14 +835,14 @@
 
     // SETTINGS AND GROUP
     case (kind)
-      WriteCaseA: begin
+      WriteFixedSize: begin
         write_group = 4;
         write_size = 3;
         stretch = 32;
         dead_time = 16;
         needed_new = 2;
       end
-      WriteCaseB: begin
+      WriteFixedEnable: begin
         write_group = 0;
         write_size = 4;
         stretch = 32;
@@ -902,8 +902,8 @@
     // WRITE WITH A GROUP HELD
     start = current() + 4;
     case (kind)
-      WriteCaseA: begin
-        what = "case a, 3 layers to 2";
+      WriteFixedSize: begin
+        what = "layers 4 and 5 held, 3 layers to 2";
         first = 4;
         count = 2;
         u_layers.drive(4, start, 60);
@@ -913,8 +913,8 @@
         chip_config.layers = needed_new;
         write_in_force(CoincAddr, write_cycle);
       end
-      WriteCaseB: begin
-        what = "case b, layer 1 enabled";
+      WriteFixedEnable: begin
+        what = "layer 1 enabled while high next to layer 0";
         first = 0;
         count = 2;
         u_layers.drive(1, start, 100);
@@ -1024,14 +1024,14 @@
     setup.layers = 3;
     setup.dead_time = 16;
     program_config(setup);
-    $display("  case a settings: TRIGGER %08x, COINC %08x, CTRL %08x", config_word(
+    $display("  first settings: TRIGGER %08x, COINC %08x, CTRL %08x", config_word(
              chip_config, TriggerAddr), config_word(chip_config, CoincAddr), config_word(
              chip_config, CtrlAddr));
     expected_vetoes = 0;
     wait_live();
 
-    write_round(WriteCaseA, 0);
-    write_round(WriteCaseB, 1);
+    write_round(WriteFixedSize, 0);
+    write_round(WriteFixedEnable, 1);
     for (int round = 2; round < rounds; round++)
       write_round(write_kind_e'(WriteSize + (round - 2) % 3), round);
     layers_rest('1, WriteRest);
