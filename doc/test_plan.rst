@@ -22,10 +22,15 @@ The chip is surrounded by these models:
 - The matrix holds the mask latches and one 256-bit shift register per region and answers the configuration
   chain. Hits of pixels whose latch is set are suppressed. Latch upsets can be injected at a given rate.
   ``cfg_data_i`` shows the shift register only in a shift cycle and random bits in every other cycle.
-- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines for 1 to 8
+- The column fast-OR lines follow the matrix hits. A test can also pulse single column lines for 2 to 8
   cycles at a given rate or period without a hit.
 - The layer fast-OR lines carry particles that cross three or four layers, with a cable delay of 0 to 3
   cycles per layer. The pulse length (4 to 12 cycles) and the jitter (up to 2 cycles) can be set per test.
+  A test can also drive a line high for a given number of cycles.
+- Every layer and column line stays high and then low for at least 2 cycles, because the chip may miss a
+  shorter pulse or gap. A rise that would follow a fall by one cycle waits one cycle more, and a check
+  fails the test if any line breaks the rule. Only ``fastor_pulse`` drives single-cycle column pulses, on
+  purpose, and there only the low time is checked.
 - The tower drives ``accept_i`` high for 2 to 6 cycles, and for 7 to 40 cycles in one pulse out of ten,
   and low for at least 2. Where the next planned accept is closer, the high time is cut so that the
   accept keeps its cycle. Bursts at the minimum spacing are 2 cycles high and 2 low. ``sync_i`` is high
@@ -101,12 +106,14 @@ The testbench also checks at the ports:
 - ``link_valid_o`` rises only at a word slot start and holds its word until ``link_ready_i``.
 - ``busy_o`` is high while 12 or more events are certainly queued, and low while the model bounds the queue
   below 12 and the derandomizer at 1,536 words.
-- ``fast_or_o`` equals the OR of the column lines delayed by a constant number of cycles, 4 at most, less
-  the masked and the throttled columns. A column whose ``COL_MASK`` bit changed less than 12 cycles ago, or
-  whose throttle state can change at the current interval boundary, may count either way.
+- ``fast_or_o`` in each cycle is the OR of the column lines sampled 4 cycles before, less the masked and
+  the throttled columns, and it stays high in the cycle after every rise. A line that is high or low for
+  a single sampled cycle may count either way, and so may a column whose ``COL_MASK`` bit changed less than
+  12 cycles ago or whose throttle state can change at the current interval boundary.
 - Every ``THROTTLED`` bit the model is sure of matches, except for masked columns.
 - In slave mode ``accept_o`` stays low. In master mode it rises exactly 8L cycles after the completing layer
-  edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed.
+  edge and stays high for 4 cycles, and never rises for a coincidence the test expects to be vetoed. The
+  cycle 8L before each rise must hold a rising edge of a layer line that was enabled then.
 - ``CNT_VETO`` equals the number of vetoes the test planned, read after each part of a master-mode test.
 - Each chain strobe comes alone, a step on one column has a capture and 32 shifts, an update loads the
   golden column, and every injected latch upset is repaired within 8 us.
@@ -308,7 +315,7 @@ Test                     Stimulus                                               
 ``throttle_change``      throttle at 800 cycles and 8 edges with a hot column, warm  throttle settings in
                          columns and light hits and accepts, then the count changed  flight
                          to 12, 5 and 9 and the interval to 1300, 500 and 700
-``layer_noise``          master mode, L = 40, W = 4, random pulses of 1 to 12        coincidence and
+``layer_noise``          master mode, L = 40, W = 4, random pulses of 2 to 12        coincidence and
                          cycles on all 16 layer lines and particles over one to      vetoes under noise,
                          four layers, four settings of stretch, layer count, dead    CNT_VETO
                          time and layer enable, and ``ext_busy_i`` raised once for
@@ -382,6 +389,19 @@ Test                     Stimulus                                               
                          writes with and without the byte-0 strobe, and init_done
                          enabled in the first access after a reset with STATUS
                          polled
+``coinc_write``          master mode, first L = 25, W = 2, stretch 32 with layers 4  no coincidence from a
+                         and 5 held while the group size is written from 3 to 2,     register write,
+                         and layer 1 enabled while high next to a stretched layer    CNT_VETO
+                         0. Then rounds with L from 25 to 64 that write the group
+                         size from 4 or 3 to a smaller one, lengthen the stretch
+                         over a partner's edge, or enable a disabled line inside a
+                         group, each at a random point while lines of the group are
+                         high or stretched, with random pulses on isolated lines
+                         and a real coincidence before and after the write
+``fastor_pulse``         3,000 pulses on single open column lines, one at a time, a  fast_or_o delay and
+                         third of them 1 cycle long and the rest 2 to 8, with gaps   width
+                         of 2 to 40 cycles, then masked columns pulsing at random
+                         during the second half
 =======================  ==========================================================  =====================
 
 A quarter of the target-1 triggers come from the clusters. Half of these put the cluster bin in the oldest
@@ -503,6 +523,11 @@ Limits of the testbench
 - A trailer hit count above 4,095 cannot occur. Every hit of a frame is stored before its event closes,
   no window bin leaves the horizon before then, and the buffers hold 2,048 hits. ``trailer_count``
   runs the largest frame instead.
+- The specification does not say whether a stretch already running takes a new stretch length, or
+  whether a layer disabled and enabled again within its stretch is still stretched. ``coinc_write``
+  therefore lets every stretch of its group end before the next edge in the group.
+- The chip may miss a single-cycle column pulse, so ``fastor_pulse`` accepts either outcome for each one
+  and only reports how many were seen.
 - Counter saturation is not run. No register loads a counter, and the fastest counters grow by at most
   4 a cycle, since each port takes a hit every two cycles. Reaching 0xFFFFFFFF would take at least
   1.07 billion cycles, some 50 hours at the speed of the testbench.

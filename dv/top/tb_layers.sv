@@ -20,6 +20,10 @@ module tb_layers
   longint fall_at[NumLayers];
   longint pulses;
 
+  // directed pulses, by layer in rise order
+  longint drive_rise[NumLayers][$];
+  int drive_length[NumLayers][$];
+
   // coincidence finder
   bit finder_on;
   int finder_stretch = 8;
@@ -45,10 +49,24 @@ module tb_layers
     rng = new(value);
   endfunction
 
+  // A pulse shorter than the minimum may be missed by the chip, so none is drawn.
   function automatic void set_shape(int low, int high, int jitter_cycles);
-    width_low  = low;
-    width_high = high;
+    width_low  = low < LinePulseMin ? LinePulseMin : low;
+    width_high = high < width_low ? width_low : high;
     jitter     = jitter_cycles;
+  endfunction
+
+  // A pulse of length cycles on one line, first sampled at the end of cycle rise. On a line that is
+  // already high it only stretches the pulse, and it has no rising edge.
+  function automatic void drive(int layer, longint rise, int length);
+    int index = drive_rise[layer].size();
+    while (index > 0 && drive_rise[layer][index-1] > rise) index--;
+    drive_rise[layer].insert(index, rise);
+    drive_length[layer].insert(index, length);
+  endfunction
+
+  function automatic bit line_idle(int layer);
+    return drive_rise[layer].size() == 0 && rise_at[layer].size() == 0 && fall_at[layer] <= cycle;
   endfunction
 
   function automatic void set_noise(real pulses_per_second);
@@ -56,7 +74,9 @@ module tb_layers
   endfunction
 
   // Checks that every coincidence the lines make is one that particle() promised, for stimulus that
-  // relies on knowing the completing edge. It ignores dead time and busy, which only veto.
+  // relies on knowing the completing edge. It ignores dead time and busy, which only veto. Only the
+  // rising edge of an enabled line starts its stretch, and a coincidence needs the edge that
+  // completes its group.
   function automatic void set_finder(int stretch, int needed, logic [NumLayers-1:0] enable);
     finder_on = 1'b1;
     finder_stretch = stretch;
@@ -94,14 +114,24 @@ module tb_layers
     logic [NumLayers-1:0] line;
     logic [NumLayers-1:0] stretched;
     bit run;
+    bit completed;
     run = 1'b0;
+    completed = 1'b0;
     cycle++;
     for (int l = 0; l < NumLayers; l++) begin
+      // A rise waits until the line has been low for the minimum.
+      automatic bit rested = fall_at[l] > cycle || cycle - fall_at[l] >= LinePulseMin;
       if (noise_rate > 0.0 && rng.chance(noise_rate)) rise_at[l].push_back(cycle + 1);
-      if (rise_at[l].size() > 0 && rise_at[l][0] <= cycle) begin
+      if (rested && rise_at[l].size() > 0 && rise_at[l][0] <= cycle) begin
         void'(rise_at[l].pop_front());
         if (fall_at[l] <= cycle) pulses++;
         fall_at[l] = cycle + rng.range(width_low, width_high);
+      end
+      if (rested && drive_rise[l].size() > 0 && drive_rise[l][0] <= cycle) begin
+        automatic int length = drive_length[l].pop_front();
+        void'(drive_rise[l].pop_front());
+        if (fall_at[l] <= cycle) pulses++;
+        if (fall_at[l] < cycle + length) fall_at[l] = cycle + length;
       end
       line[l] = cycle < fall_at[l];
       layer_or_o[l] <= line[l];
@@ -109,21 +139,27 @@ module tb_layers
 
     // COINCIDENCE FINDER
     for (int l = 0; l < NumLayers; l++) begin
-      if (line[l] && !line_last[l]) sampled_rise[l] = cycle;
+      if (line[l] && !line_last[l] && finder_enable[l]) sampled_rise[l] = cycle;
       stretched[l] = finder_enable[l] && cycle - sampled_rise[l] < finder_stretch;
     end
     for (int l = 0; l + finder_needed <= NumLayers; l++) begin
       bit all;
+      bit edge_in;
       all = 1'b1;
-      for (int m = l; m < l + finder_needed; m++) all &= stretched[m];
+      edge_in = 1'b0;
+      for (int m = l; m < l + finder_needed; m++) begin
+        all &= stretched[m];
+        edge_in |= sampled_rise[m] == cycle;
+      end
       run |= all;
+      completed |= all && edge_in;
     end
     if (finder_on) begin
       while (claimed.size() > 0 && claimed[0] < cycle) begin
         fail("layers", cycle, $sformatf("no coincidence in cycle %0d as planned", claimed[0]));
         void'(claimed.pop_front());
       end
-      if (run && !run_last) begin
+      if (run && !run_last && completed) begin
         found++;
         if (claimed.size() > 0 && claimed[0] == cycle) begin
           void'(claimed.pop_front());
