@@ -383,6 +383,16 @@ that is not run, with its reason.
   one that requests it, so one cluster in eight lands a bin before the bin they aim at.
 - The trailer hit count saturates at 4,095. A frame holds at most the 2,048 hits of the buffers, so the
   saturation is never reached (`trailer_count` runs a frame of 2,048 hits).
+- The specification does not say which group size, stretch and layer enables apply to a layer edge
+  sampled within a few cycles of a `COINC` or `CTRL` write. The design takes a coincidence whose
+  completing edge was sampled 3 cycles before a group-size write takes effect under the new size.
+  `coinc_write` therefore keeps its random edges at least 10 cycles before each write, and its fixed
+  rounds follow the cases of the specification. Its rounds that write the stretch pass on the RTL
+  before the edge rule too, so only the group-size and layer-enable rounds show that rule.
+- `fast_or_o` has no minimum low time. Pulses of two columns that leave a one-cycle gap can merge into
+  one pulse at the tower's 2-cycle input rule.
+- `CENSUS.dwell` = 0 acts as 1 and `THROTTLE.interval` = 0 acts as 1 cycle. The register document gives
+  no meaning to 0 in either field.
 - Two upsets in two copies of one configuration bit in the same cycle install the wrong value, counted
   once. This is outside what triplication protects. A voter 0 glitch shows on the configuration output
   for its own cycle.
