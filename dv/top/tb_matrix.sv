@@ -95,6 +95,7 @@ module tb_matrix
   logic [NumRows-1:0] shadow[NumRegions];
   longint col_or_from[NumCols];
   longint col_or_until[NumCols];
+  longint col_or_fell[NumCols];  // end of the pulse before the one in col_or_from
 
   // GOLDEN CHANGES MADE BY THE CHIP
   // The census and the double-error rewrite change the golden mask at a time the testbench cannot see,
@@ -329,14 +330,19 @@ module tb_matrix
     raise_line(col, when + 1, width - 1);
   endfunction
 
-  // Raises a column line from cycle at for width cycles, or stretches the pulse it is in. A line
-  // that fell in the cycle before would be low for a single cycle, which the chip may miss, so the
-  // rise then waits one cycle more.
+  // Raises a column line from cycle at for width cycles, or stretches the pulse it is in. A pulse
+  // that is still running or waiting to start is merged with the new one, because one line keeps a
+  // single pulse and a later start would cut the running one short. A line that fell in the cycle
+  // before would be low for a single cycle, which the chip may miss, so the rise then waits one
+  // cycle more.
   function automatic void raise_line(int col, longint at, int width);
-    if (col_or_until[col] >= at) begin
+    if (col_or_until[col] >= at || col_or_until[col] > cycle) begin
+      if (col_or_fell[col] == at - 1) at++;
+      if (col_or_from[col] > at) col_or_from[col] = at;
       if (col_or_until[col] < at + width) col_or_until[col] = at + width;
     end else begin
       if (col_or_until[col] == at - 1) at++;
+      col_or_fell[col]  = col_or_until[col];
       col_or_from[col]  = at;
       col_or_until[col] = at + width;
     end
