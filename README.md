@@ -113,7 +113,7 @@ requirements.
 | Census log depth | 16 of 16 pixels logged without overflow, 16 of 20 logged with overflow and its interrupt | `make top-census_log_depth` |
 | Census threshold at the top of its range | at threshold 255, pixels with 256, 260 and 520 counted hits masked, logged and reloaded and one with 255 left alone, and at 254 the same for 255 and 254 hits | `make unit-mask`, `make top-census_threshold` |
 | W of a master accept | taken in the first cycle of `accept_o` in all 32 accepts with a W write between the coincidence and `accept_o` | `make top-master_write_order` |
-| Top-level stimulus at the ranges of the specification: `accept_i` 2 to 40 cycles high, `sync_i` 2 to 6, random `ext_busy_i` in slave mode, random values on idle host, matrix and chain inputs, asynchronous resets of 1 cycle and up | 55 of 55 pass at their own seeds, and 53 tests at seed 3000 + line after two testbench faults were fixed (`event_wrap` and `repeat_limit` not run there) | `make top` |
+| Top-level stimulus at the ranges of the specification: `accept_i` 2 to 40 cycles high, `sync_i` 2 to 6, `layer_or_i` and `col_or_i` at least 2 cycles high and low (single-cycle column pulses only in `fastor_pulse`), random `ext_busy_i` in slave mode, random values on idle host, matrix and chain inputs, asynchronous resets of 1 cycle and up | 59 of 59 pass at their own seeds on the final tree. Earlier, with 55 tests, 53 passed at seed 3000 + line after two testbench faults were fixed (`event_wrap` and `repeat_limit` not run there) | `make top` |
 | Seed sweep of the 53 top-level tests of that time at seeds 1000 + line and 2000 + line of `dv/top/tests.txt` | 104 of 106 runs passed; both failures were testbench faults (two clusters close in time overloaded one region in `census_top`, too few coincidences drawn in `target1_master_mid`), fixed, and both runs pass since | the `make top` simulator, each test with its seed replaced |
 | Seed sweep of all 55 top-level tests at seeds 3000 + line and 4000 + line of `dv/top/tests.txt` | 110 of 110 runs passed, with the stimulus before it was widened. At seed 4020 `target1_l100_w8` used all 64 hold entries at its peak and put 3,419 of 3,419 hits in frames with no bin truncated, and at seed 3024 `target1_master_mid` drew no cluster into any window (23 in-window hits) | `make top TOP_LIST=<list>`, each line of `dv/top/tests.txt` with its seed replaced |
 | Host writes to one column back to back with its reloads running | latches equal the golden column within 8 us of each round, at seeds 175, 1054 and 2054 | `make top-mask_write_burst` |
