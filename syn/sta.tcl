@@ -176,6 +176,27 @@ proc check_constraints {name} {
   foreach {line command} [regexp -all -inline -line $pattern $sdc] {
     fail "$command in $name"
   }
+
+  # Any other command (a derate, a logic value, an uncertainty between two clocks) can move the
+  # slack past the checks above and fails, as does a clock, uncertainty or latency in another form.
+  set forms {}
+  foreach command {current_design set_propagated_clock set_input_delay set_output_delay
+      set_max_delay set_false_path set_driving_cell set_load set_multicycle_path set_min_delay
+      set_disable_timing set_case_analysis set_clock_groups} {
+    dict set forms $command {}
+  }
+  dict set forms create_clock \
+    {^create_clock -name (clk -period [0-9.]+ \[get_ports \{clk_i\}\]|clk_ports -period [0-9.]+ ?)$}
+  dict set forms set_clock_uncertainty \
+    {^set_clock_uncertainty -(setup|hold) [0-9.]+ (clk|clk_ports)$}
+  dict set forms set_clock_latency \
+    {^set_clock_latency -source -?[0-9.]+ \[get_clocks \{clk_ports\}\]$}
+  foreach line [split $sdc \n] {
+    if {[regexp {^\w+} $line command]
+        && !([dict exists $forms $command] && [regexp [dict get $forms $command] $line])} {
+      fail "a command that the sign-off does not read in $name: [string range $line 0 60]"
+    }
+  }
   if {[regexp -line {^set_clock_latency\M.*-source.*\[get_clocks \{clk\}\]$} $sdc]} {
     fail "a source latency of clk in $name"
   }
