@@ -245,6 +245,10 @@ ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
 RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
+# The flow reruns a stage when the RTL or the SDC changes, but not when one of these does, so make
+# pnr lays out again every unit with a result older than the newest of them.
+LAYOUT_INPUTS := syn/config.mk syn/cts.tcl syn/hierarchy.tcl $(RTL_F)
+
 .PHONY: flow-home gate-x gate-cells gate-test
 
 flow-home:
@@ -261,13 +265,19 @@ pnr: flow-home
 	@status=0; rows=$(SYN_DIR)/pnr/rows.txt; mkdir -p $(SYN_DIR)/pnr; : > $$rows; \
 	for unit in $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT)); do \
 	  log=$(SYN_DIR)/pnr/$$unit.results.log; rm -f $$log; \
+	  work=$(SYN_DIR)/pnr/$$unit; \
+	  for input in $(LAYOUT_INPUTS); do \
+	    if [ -n "$$(find $$work/results -type f ! -newer $$input -print -quit 2>/dev/null)" ]; then \
+	      echo "$$unit: $$input changed after the layout, which is started again"; rm -rf $$work; \
+	    fi; \
+	  done; \
 	  $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit finish \
 	    && $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit PLT_STAGE=route $(RESULTS) \
 	         > $$log 2>&1 || status=1; \
 	  if grep -q '^ROW ' $$log 2>/dev/null; then \
 	    grep -h '^ROW ' $$log | cut -c5- >> $$rows; \
 	  else \
-	    echo "$$unit: the flow stopped before the results" >> $$rows; \
+	    echo "$$unit: the flow stopped before the results" >> $$rows; status=1; \
 	  fi; \
 	  grep -h '^FAIL ' $$log 2>/dev/null >> $$rows || true; \
 	done; \

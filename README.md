@@ -187,14 +187,17 @@ BC corners, and 100 ps setup and 20 ps hold uncertainty. The ports are timed aga
 whose source latency `syn/cts.tcl` sets, once the clock tree is built and before timing is repaired, to
 the mean insertion delay of the unit's own tree at WC, so that a unit-boundary path sees both ends on
 trees of equal depth, as in the assembled block. Hold is repaired to 0 ps, except in `plt_ctl`, which was
-laid out with 50 ps to spare (`HOLD_SLACK_MARGIN`).
+laid out with 50 ps to spare (`HOLD_SLACK_MARGIN`). The flow reruns its stages when the RTL or the SDC
+changes, but not when `syn/config.mk`, `syn/cts.tcl`, `syn/hierarchy.tcl` or `rtl/plt.f` does, so
+`make pnr` removes a unit layout with a result older than one of these and lays the unit out again.
 
 The sign-off step of `make pnr` (`syn/sta.tcl` on the final database) measures the routed tree again in
 each corner and times that corner with the mean early and late clock arrival at the register clock pins
 as the port clock latency. One figure at WC would judge output hold at BC against a capture up to 172 ps
 late and input hold against a launch as late, which hid input hold margins of 10 to 31 ps behind figures
 of 79 to 192 ps. The step reads the clock period, the uncertainty, the port delays, and the bounds and
-hold cuts of the asynchronous inputs back from the final SDC and fails when one is missing or off, runs
+hold cuts of the asynchronous inputs back from the final SDC and fails when one is missing or off or
+when the SDC holds any other command (a derate or an uncertainty between two clocks, for example), runs
 `check_setup` and fails on any finding other than pins behind a constant, and counts unrouted nets,
 drivers whose extracted wire misses a load (open), DRC violations against the router's report, and the
 supply grids. The slacks below are from OpenSTA on the final database at the per-corner latency.
