@@ -236,18 +236,26 @@ mutants-equiv:
 # SYNTHESIS AND LAYOUT
 # The OpenROAD flow from $(FLOW_HOME) works in $(SYN_DIR), outside the sources. The whole block is
 # past 40,000 cells, so make pnr lays out its units one after another, each from the same config
-# and SDC. PNR_UNIT picks one of them.
+# and SDC. PNR_UNIT=<unit> on the command line picks one of them; it is not read from the
+# environment, so a plain make pnr always lays out every unit.
 SYN_DIR   := $(abspath $(BUILD))/synth
 PNR_UNITS := plt_timebase plt_cap plt_buf plt_trig plt_match plt_frame plt_mask plt_ctl
-PNR_UNIT  ?= all
+PNR_UNIT  := all
 NUM_CORES ?= 4
 ORFS       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
              DESIGN_CONFIG=$(CURDIR)/syn/config.mk PLT_ROOT=$(CURDIR) NUM_CORES=$(NUM_CORES)
 RESULTS    = run RUN_SCRIPT=$(CURDIR)/syn/sta.tcl RUN_LOG_NAME_STEM=results
 
 # The flow reruns a stage when the RTL or the SDC changes, but not when one of these does, so make
-# pnr lays out again every unit with a result older than the newest of them.
+# synth and make pnr remove a flow folder with a result older than one of them and start it again.
 LAYOUT_INPUTS := syn/config.mk syn/cts.tcl syn/hierarchy.tcl $(RTL_F)
+define restart_stale
+for input in $(LAYOUT_INPUTS); do \
+  if [ -n "$$(find $(1)/results -type f ! -newer $$input -print -quit 2>/dev/null)" ]; then \
+    echo "$(2): $$input changed after the run, which is started again"; rm -rf $(1); \
+  fi; \
+done
+endef
 
 .PHONY: flow-home gate-x gate-cells gate-test
 
@@ -256,6 +264,7 @@ flow-home:
 	  || { echo "FLOW_HOME does not point to the OpenROAD flow"; exit 1; }
 
 synth: flow-home
+	@$(call restart_stale,$(SYN_DIR)/plt_top,plt_top)
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top synth
 	$(ORFS) PLT_TOP=plt_top WORK_HOME=$(SYN_DIR)/plt_top PLT_STAGE=synth $(RESULTS)
 
@@ -265,12 +274,7 @@ pnr: flow-home
 	@status=0; rows=$(SYN_DIR)/pnr/rows.txt; mkdir -p $(SYN_DIR)/pnr; : > $$rows; \
 	for unit in $(if $(filter all,$(PNR_UNIT)),$(PNR_UNITS),$(PNR_UNIT)); do \
 	  log=$(SYN_DIR)/pnr/$$unit.results.log; rm -f $$log; \
-	  work=$(SYN_DIR)/pnr/$$unit; \
-	  for input in $(LAYOUT_INPUTS); do \
-	    if [ -n "$$(find $$work/results -type f ! -newer $$input -print -quit 2>/dev/null)" ]; then \
-	      echo "$$unit: $$input changed after the layout, which is started again"; rm -rf $$work; \
-	    fi; \
-	  done; \
+	  $(call restart_stale,$(SYN_DIR)/pnr/$$unit,$$unit); \
 	  $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit finish \
 	    && $(ORFS) PLT_TOP=$$unit WORK_HOME=$(SYN_DIR)/pnr/$$unit PLT_STAGE=route $(RESULTS) \
 	         > $$log 2>&1 || status=1; \
