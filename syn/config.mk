@@ -18,9 +18,9 @@ export POST_CTS_TCL           = $(PLT_ROOT)/syn/cts.tcl
 # Hold is repaired to 0 ps. With 50 ps to spare, set after detailed routing took up to 42 ps from
 # plt_frame outputs that global routing had left at +0.3 ps at BC, plt_trig needed over 5,000 buffers
 # to lift its 3,268 direct flop-to-flop and output paths by 10 ps and stopped at the resizer's buffer
-# limit. plt_ctl was laid out with the margin and keeps it. In plt_frame, repaired to 0 ps against
-# global routing, detailed routing took 2.6 ps of hold at BC from the read address of the
-# derandomizer macro, so plt_frame is repaired with 20 ps to spare.
+# limit. plt_ctl was laid out with the margin and keeps it. plt_frame is repaired with 20 ps to
+# spare, because after a repair to 0 ps against global routing, detailed routing left the read
+# address of its derandomizer macro at -2.6 ps at BC.
 export HOLD_SLACK_MARGIN      = 0
 ifeq ($(PLT_TOP),plt_ctl)
 export HOLD_SLACK_MARGIN      = 50
