@@ -323,8 +323,8 @@ Review of the sign-off constraints and test hooks
 
 The layout constraints were read against the assembled block, and the product RTL against what is
 synthesized. Rows P1 and P2 are fixed in ``syn/constraint.sdc`` and ``syn/cts.tcl``. Rows P3 and P4
-are findings of the boundary check that the fix of P1 made possible, P5 and P6 of the layouts under
-the new constraints, and P7 of a reading of the sign-off script.
+are findings of the boundary check that the fix of P1 made possible, P5, P6 and P8 of the layouts
+under the new constraints, and P7 and P9 of readings of the sign-off script.
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +409,27 @@ the new constraints, and P7 of a reading of the sign-off script.
        counted.
      - One deliberate fault per case on copies of final databases and SDCs, each failing the results
        step of ``make pnr`` or ``make synth``
+   * - P8
+     - ``plt_frame``, repaired to 0 ps of hold against the parasitics of global routing, ended at -2.6 ps
+       of hold at BC after detailed routing, from ``read_addr_q[3]`` into the address of the
+       derandomizer macro.
+     - medium
+     - ``plt_frame`` repairs hold with 20 ps to spare (89 hold buffers after the clock tree and 193 after
+       global routing). The resizer's buffer limit that P6 met is far off in a unit of this size.
+     - ``make pnr PNR_UNIT=plt_frame``: BC hold +7 ps (``seal_word_q[5]`` into the macro write data),
+       WC hold +30 ps
+   * - P9
+     - The sign-off passed with an SDC command it does not read, such as a derate, a logic value on a
+       port or an uncertainty between two clocks, each of which moves slack. A plain ``make pnr`` also
+       reused a unit layout older than a later change of ``syn/config.mk``, ``syn/cts.tcl``,
+       ``syn/hierarchy.tcl`` or the file list, which the flow does not track, and exited 0 when a unit
+       stopped with no results.
+     - medium
+     - The sign-off fails on any SDC command other than the ones it checks, and on a clock, uncertainty
+       or latency in another form. ``make synth`` and ``make pnr`` start a flow folder again when a
+       result in it is older than one of those files. A unit without results fails ``make pnr``.
+     - One deliberate fault per case on copies of the ``plt_timebase`` and ``plt_cap`` databases and
+       SDCs, each failing the results step or the target
    * - T1
      - The triplicated register and its voter had upset and glitch nets and a voter port that existed
        only when ``SYNTHESIS`` was undefined, so the simulated RTL was not the synthesized RTL.
