@@ -181,15 +181,18 @@ Before this, the time base passed through `plt_match` into `plt_buf` (`walk_req_
 every cycle on the RTL with and without the copies (port logs of `+port_log`, compared at the default
 seeds).
 
-The block is past 40,000 cells, so `make pnr` lays out each unit alone, at full size and one instance
-each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at 2.5 ns and the WC and
-BC corners, and 100 ps setup and 20 ps hold uncertainty. The ports are timed against a virtual clock
-whose source latency `syn/cts.tcl` sets, once the clock tree is built and before timing is repaired, to
-the mean insertion delay of the unit's own tree at WC, so that a unit-boundary path sees both ends on
-trees of equal depth, as in the assembled block. Hold is repaired to 0 ps, except in `plt_ctl`, which was
-laid out with 50 ps to spare (`HOLD_SLACK_MARGIN`). The flow reruns its stages when the RTL or the SDC
-changes, but not when `syn/config.mk`, `syn/cts.tcl`, `syn/hierarchy.tcl` or `rtl/plt.f` does, so
-`make pnr` removes a unit layout with a result older than one of these and lays the unit out again.
+The block is past 40,000 cells, so `make pnr` lays out each unit alone, one after another, at full size
+and one instance each, from `syn/config.mk` and `syn/constraint.sdc`, with the stock OpenROAD flow at
+2.5 ns and the WC and BC corners, and 100 ps setup and 20 ps hold uncertainty. `PNR_UNIT=<unit>` on the
+command line lays out one unit. The target fails when a unit fails its sign-off or stops before it. The
+ports are timed against a virtual clock whose source latency `syn/cts.tcl` sets, once the clock tree is
+built and before timing is repaired, to the mean insertion delay of the unit's own tree at WC, so that a
+unit-boundary path sees both ends on trees of equal depth, as in the assembled block. Hold is repaired to
+0 ps, except in `plt_ctl` (50 ps to spare) and `plt_frame` (20 ps), set by `HOLD_SLACK_MARGIN`. The flow
+reruns its stages when the RTL or the SDC changes, but not when `syn/config.mk`, `syn/cts.tcl`,
+`syn/hierarchy.tcl` or `rtl/plt.f` does, so `make synth` and `make pnr` remove a flow folder with a result
+older than one of these and start it again. The glue of `plt_top` (the reset synchronizer and the gates
+that gather the interrupt events) lies in no unit and is not laid out.
 
 The sign-off step of `make pnr` (`syn/sta.tcl` on the final database) measures the routed tree again in
 each corner and times that corner with the mean early and late clock arrival at the register clock pins
@@ -212,59 +215,61 @@ and +2,377 ps in `plt_timebase` (`sync_i`).
 
 | Unit | Cells | Area (um^2) | Port clock latency, WC / BC (ps) | WC setup / hold (ps) | BC setup / hold (ps) | DRC | Unrouted / open | Make target |
 |---|---|---|---|---|---|---|---|---|
-| `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_timebase` |
-| `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_cap` |
-| `plt_ctl` | 21,156 | 2,387 | 181.4 / 101.8 | +761 / +32 | +1,110 / +28 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl` |
-| `plt_trig` | 25,824 | 3,667 | 201.4 / 122.4 | +574 / +20 | +1,109 / +4 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_trig` |
-| `plt_frame` | 3,170 | 3,901 | 201.6 / 127.3 | +878 / +7 | +1,046 / -3 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_frame` (missed twice) |
-| `plt_buf` | 62,008 | 7,995 | 337.6 / 202.9 | +66 / +26 | +918 / +19 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_buf` |
-| `plt_mask` | 55,970 placed | 12,088 | 444.8 at WC, clock-tree step | +34.9 / -1.3, worst of both corners after global routing | | 12,836 after the first routing pass, killed for memory in the second | | `make pnr PNR_UNIT=plt_mask` (stopped) |
-| `plt_match` | | | | | | | | not laid out |
+| `plt_timebase` | 394 | 51 | 84.8 / 42.6 | +618 / +38 | +935 / +11 | 0 | 0 / 0 | `make pnr`, `make pnr PNR_UNIT=plt_timebase` |
+| `plt_cap` | 582 | 86 | 117.8 / 54.3 | +1,089 / +18 | +1,150 / +22 | 0 | 0 / 0 | `make pnr`, `make pnr PNR_UNIT=plt_cap` |
+| `plt_buf` | 62,008 | 7,995 | 337.6 / 202.9 | +66 / +26 | +918 / +19 | 0 | 0 / 0 | `make pnr` |
+| `plt_trig` | 25,824 | 3,667 | 201.4 / 122.4 | +574 / +20 | +1,109 / +4 | 0 | 0 / 0 | `make pnr` |
+| `plt_match` | 84,937 placed | 11,514 | 466.1 at WC, clock-tree step | +274.5 / +0.05, flow figures after global routing | | 12,823 at 90 % of the first routing pass, killed for memory | | `make pnr` (stopped) |
+| `plt_frame` | 3,311 | 3,911 | 201.5 / 127.2 | +868 / +30 | +1,043 / +7 | 0 | 0 / 0 | `make pnr`, `make pnr PNR_UNIT=plt_frame` |
+| `plt_mask` | 55,895 | 12,416 | 340.5 / 207.5 | +211 / +62 | +951 / +16 | 0 | 0 / 0 | `make pnr`, at an earlier commit, see below |
+| `plt_ctl` | 21,156 | 2,387 | 181.4 / 101.8 | +761 / +32 | +1,110 / +28 | 0 | 0 / 0 | `make pnr PNR_UNIT=plt_ctl NUM_CORES=8` |
 
-`plt_timebase` and `plt_trig` were laid out again under the asynchronous bounds, `plt_trig` on its final
-RTL, both in one attempt (`plt_trig`: 283 + 858 hold buffers, detailed routing from 5,520 violations to 0
-in four passes, 33 minutes on 4 threads with a peak of 9.1 GB). The rows of `plt_cap` and `plt_frame`
-come from the sign-off step run again on their final databases after it took the per-corner latency, and
-those layouts are unchanged. They have no asynchronous input.
-`plt_ctl` was laid out again on the final RTL with the current sign-off (1,597 + 690 hold buffers with
-its 50 ps margin, detailed routing to no violation in five passes at a peak of 6.2 GB). Their repair had worked against the WC figure of the clock-tree step, which is 3 to 98 ps
-later than the routed tree at WC because it comes from placement parasitics. Under that single figure `plt_trig` ended at -41 ps of hold at BC on
-`throttled_o[248]` and `plt_frame` at -42 ps on `derand_level_o`, both outputs, and both pass there now
-(+107 and +130 ps). `plt_frame` still misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the
+We ran one plain `make pnr` on this 8-core, 24 GB machine, from a clean clone of the commit that gave
+`plt_frame` its hold margin. The commits after it change the Makefile, the sign-off and a comment in
+`syn/config.mk`, so its layouts read the final settings, and from `plt_buf` on their sign-off ran with the
+final `syn/sta.tcl`. It passed `plt_timebase`, `plt_cap`, `plt_buf`, `plt_trig` and `plt_frame`, and
+`plt_match` stopped in detailed routing, killed for memory (below). We stopped the run when it had
+started `plt_mask`. The rows of `plt_timebase`, `plt_cap` and `plt_frame` were measured again with
+`make pnr PNR_UNIT=<unit>` on the final tree, with the same figures. `plt_ctl` was laid out alone on the
+final tree on 8 threads (1,597 + 690 hold buffers with its 50 ps margin, detailed routing in 14 minutes
+at a peak of 8.2 GB), and the triplication check passes there with all 369 configuration bits kept
+apart. `plt_mask` was not laid out again after the last change, which leaves its RTL, SDC and settings as
+they were. Its row is from a plain `make pnr` of 461482f from a clean checkout on another 8-core machine
+with the same flow. That run gave the same rows as the table for `plt_timebase`, `plt_cap`, `plt_buf`,
+`plt_trig` and `plt_ctl`, ended `plt_frame` at -3 ps of hold at BC before its hold margin, and passed
+`plt_match` (+254 / +21 ps at WC, +1,077 / +16 ps at BC), whose router fitted there. The `plt_mask` row
+was not checked with the sign-off's test for SDC commands it does not read, which came later.
+
+`plt_frame` had missed hold at BC by 2.6 ps when it was repaired to 0 ps, from `read_addr_q[3]` into the
 address of the derandomizer macro, a path between its own flop and macro that the port clock does not
-touch. Its second run, with 50 ps of hold margin, stopped at the resizer's buffer limit after 1,049 hold
-buffers, and the first run of `plt_trig` stopped there too (5,123 hold buffers, design review P6). The
-triplication check passes on the laid-out `plt_ctl`, with all 369 configuration bits kept apart.
+touch. Detailed routing had taken that margin after the repair against global routing. With 20 ps to
+spare it takes 89 hold buffers after the clock tree and 193 after global routing, and it routes in
+18 minutes at a peak of 3.7 GB. The worst hold path at BC is now `seal_word_q[5]` into the write data of
+the macro (+7 ps), and at WC `rst_ni` into an output flop (+30 ps). An earlier run with 50 ps to spare
+stopped at the resizer's buffer limit after 1,049 hold buffers, as the first run of `plt_trig` did with
+50 ps (5,123 hold buffers, design review P6).
 
-`plt_buf` reached the end of the flow on the final RTL at a target density of 0.45. The clock-tree step
-added 111 hold buffers and global routing 183, with no overflow. Detailed routing went from 21,603
-violations after its first pass to 3,757, 2,602, 22, 1, 1 and 0, in 2 hours 16 minutes on 3 threads with
-a peak of 20.1 GB, and the whole flow took 3 hours 37 minutes. At the 435.3 ps of the clock-tree step the
-flow's own figures end at -31 ps of setup at WC and -53 ps of hold at BC. At the routed tree of each corner
-(337.6 ps at WC, 202.9 ps at BC) every figure passes: the worst setup path is `append_i` into the slot
-table (+66 ps) and the worst hold paths are `tb_next_i` into the time base copy at WC (+26 ps) and
-`append_i` into the write data of the hit RAM at BC (+19 ps).
+`plt_buf` is placed at a target density of 0.45. Its clock-tree step added 111 hold buffers and global
+routing 183, with no overflow. Detailed routing went from 21,603 violations after its first pass to
+3,757, 2,602, 22, 1, 1 and 0, in 2 hours 10 minutes on 4 threads with a peak of 20.9 GB. At the routed
+tree of each corner the worst setup path is `append_i` into the slot table (+66 ps) and the worst hold
+paths are `tb_next_i` into the time base copy at WC (+26 ps) and `append_i` into the write data of the
+hit RAM at BC (+19 ps). At the clock-tree figure of 435.3 ps, from placement parasitics, the flow's own
+figures end at -31 ps of setup at WC and -53 ps of hold at BC, so `plt_buf` passes only at the routed
+tree. `plt_trig` took 283 + 858 hold buffers and routed to no violation in four passes, 30 minutes at a
+peak of 9.2 GB.
 
-The router's memory follows the pins and the die area of a unit, not its thread count or placement
-density. It routes the die in tiles, a quarter of them per batch, and one batch holds about the whole
-unit until it ends. Over five runs the first pass peaked at about 0.7 GB plus 0.12 GB per 1,000 um^2 of
-die and 0.074 GB per 1,000 cell pins, and the second pass added up to 10 %: `plt_ctl` 6.8 GB, `plt_trig`
-8.3 GB, `plt_mask` 17.2 GB in its first pass, and `plt_buf` 19.3 GB in its first pass on 5 threads at
-density 0.55 (stopped past 22 GB in the second) and 20.1 GB on 3 threads at 0.45. Each large unit so needs the machine to itself.
+`plt_match` does not fit this machine's memory as one unit. Its clock-tree step added 1,839 hold buffers
+and global routing 1,250, and after global routing the flow's own worst figures were +274.5 ps of setup
+and +0.05 ps of hold at the clock-tree latency of 466.1 ps. Detailed routing then grew to 24.3 GB in 54
+minutes on 4 threads and was killed by the kernel at 90 % of its first pass, with 12,823 violations
+left. The `plt_frame` layout ran beside it for about its first 15 minutes and had ended about 40 minutes
+before the kill. The router's memory follows the pins and the die area of a unit, not its thread count or
+placement density, and the second pass adds up to 10 %. `plt_match` so needs a machine with 32 GB, or a layout in parts (`plt_sort`, `plt_match_queue`, `plt_match_fetch`,
+`plt_match_write` and the rest), which the block's size allows.
 
-`plt_mask` did not reach the end of the flow at its first attempt under these constraints. The clock-tree
-step added 2,413 hold buffers, most of them on the address inputs of the mask RAM macros (-99.7 ps before
-repair), and global routing 2,881 more. After global routing the worst setup slack over both corners was
-+34.9 ps and the worst hold slack -1.3 ps. Detailed routing left 12,836 violations after its first pass
-(about 30 minutes on 4 threads) and was killed by the kernel for memory in its second, at 17.6 GB, while
-the netlist tests ran beside it. By the fit above it should need 18.5 to 20 GB alone (an estimate).
-
-`plt_match` (about 77,000 cells) has not been laid out. By the same fit, with an estimated 280,000 to
-300,000 cell pins, its first routing pass would need 25 to 27 GB, more than this 24 GB machine has, and no
-setting of the flow lowers that far. It would need to be split into blocks of under about 190,000 pins,
-or routed on a machine with 32 GB. Synthesized alone with its time base copy, its worst slack at WC before
-placement is +841 ps (`accept_room_o`), +934 ps from `accept_i` and +1,302 ps between registers. Area
-includes the RAM macros.
+Each large unit needs the machine to itself. An earlier run of `plt_buf` at density 0.55 was stopped past
+22 GB in its second pass.
 
 ### Netlist tests
 
@@ -294,22 +299,22 @@ asynchronous set and reset of `DFFASRHQNx1`. All 7,259 checks agree.
 Each line is a missed target, a weakness found by a test, a review or by reading the design, or a check
 that is not run, with its reason.
 
-- The layouts are incomplete. `plt_match` has not been laid out and would not fit in this machine's
-  memory as one unit, the `plt_mask` layout did not reach the end of the flow, and `plt_frame` misses
-  hold at BC by 2.6 ps, as the section above says.
-- The `plt_mask` layout was killed for memory in the second pass of detailed routing at its first attempt
-  under the current constraints (17.6 GB on 4 threads, with the netlist tests beside it), after 12,836
-  violations in the first pass. After global routing it had +34.9 ps of setup and -1.3 ps of hold slack,
-  the worst of both corners, and 5,294 hold buffers, most on the address inputs of its RAM macros.
-- `plt_frame` misses hold at BC by 2.6 ps, from `read_addr_q[3]` into the address of the derandomizer
-  macro (`make pnr PNR_UNIT=plt_frame`, best of two runs). Its second run, with 50 ps of hold margin,
-  stopped at the resizer's buffer limit.
+- `make pnr` fails on this machine. `plt_match` does not fit its 24 GB as one unit, and its router was
+  killed for memory at 24.3 GB in the first pass of detailed routing. Its best figures are those after
+  global routing (+274.5 ps of setup and +0.05 ps of hold in the flow's own figures, at the clock-tree
+  latency), and a run on another 8-core machine passed it. A layout in parts, which the block's size
+  allows, or a machine with 32 GB is needed.
+- No plain `make pnr` has run from start to end on the final tree. The plain run here was stopped
+  after `plt_match`, and `plt_mask` was not laid out again after the last change (its row is from the
+  461482f run, and was not checked against SDC commands the sign-off does not read).
+- `make pnr` counts the router's DRC violations. No DRC deck is run on the final layout.
+- The unit list of `make pnr` and the kept modules of `syn/config.mk` are written apart, and nothing
+  compares them. The sign-off does not read back the port load and driving cell of the SDC.
 - The layouts repair timing against one port clock latency, the WC figure of the clock-tree step from
   placement parasitics, while the sign-off times each corner at its routed tree. `plt_buf` passes only
   at the routed tree, and at the clock-tree figure it ends at -31 ps of setup at WC and -53 ps of hold at
-  BC. Input hold at BC is +10 ps in `plt_frame`, +16 ps in `plt_trig` and +19 ps in `plt_buf`, and WC hold
-  +7 ps in `plt_frame`. The mean arrival also hides the spread of the far unit's tree, whose earliest
-  registers take from these margins.
+  BC. Input hold at BC is +22 ps in `plt_frame`, +24 ps in `plt_trig` and +19 ps in `plt_buf`. The mean
+  arrival also hides the spread of the far unit's tree, whose earliest registers take from these margins.
 - The boundary check of `make synth` reads the synthesized netlist. A unit layout holds the part of a
   path that passed there only to its own budget of 1,800 ps, so the check does not bound the layouts. A
   net that leaves a unit and comes back into it would not be seen, because the netlist is linked flat
