@@ -304,8 +304,8 @@ that is not run, with its reason.
   global routing (+274.5 ps of setup and +0.05 ps of hold in the flow's own figures, at the clock-tree
   latency), and a run on another 8-core machine passed it. A layout in parts, which the block's size
   allows, or a machine with 32 GB is needed.
-- No plain `make pnr` has run from start to end on the final tree. The plain run here was stopped
-  after `plt_match`, and `plt_mask` was not laid out again after the last change (its row is from the
+- No plain `make pnr` has run from start to end on the final tree. The plain run here was stopped when
+  it reached `plt_mask`, which was not laid out again after the last change (its row is from the
   461482f run, and was not checked against SDC commands the sign-off does not read).
 - `make pnr` counts the router's DRC violations. No DRC deck is run on the final layout.
 - The unit list of `make pnr` and the kept modules of `syn/config.mk` are written apart, and nothing
