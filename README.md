@@ -265,8 +265,9 @@ and +0.05 ps of hold at the clock-tree latency of 466.1 ps. Detailed routing the
 minutes on 4 threads and was killed by the kernel at 90 % of its first pass, with 12,823 violations
 left. The `plt_frame` layout ran beside it for about its first 15 minutes and had ended about 40 minutes
 before the kill. The router's memory follows the pins and the die area of a unit, not its thread count or
-placement density, and the second pass adds up to 10 %. `plt_match` so needs a machine with 32 GB, or a layout in parts (`plt_sort`, `plt_match_queue`, `plt_match_fetch`,
-`plt_match_write` and the rest), which the block's size allows.
+placement density, and the second pass adds up to 10 %. `plt_match` so needs a machine with 32 GB, or a
+layout in parts (`plt_sort`, `plt_match_queue`, `plt_match_fetch`, `plt_match_write` and the rest), which
+the block's size allows.
 
 Each large unit needs the machine to itself. An earlier run of `plt_buf` at density 0.55 was stopped past
 22 GB in its second pass.
